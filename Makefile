@@ -1,0 +1,66 @@
+# ==============================================================================
+# Makefile : lint, elaboration, tests and models
+# ==============================================================================
+
+PYTHON   ?= python3
+BUILD    ?= build
+TESTCASE ?=
+SEED     ?=
+BENCH    ?=
+
+# Shipped builds: the full design and each unit with its submodules
+UNITS    := inr_alu inr_bank inr_ingress inr_xbar inr_egress inr_ctx inr_slot \
+            inr_track inr_retx inr_fault inr_csr
+BUILDS   := inr_top $(UNITS)
+
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang elab test model clean
+
+all: lint elab test
+
+# ------------------------------------------------------------------------------
+# Lint
+# ------------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for build in $(BUILDS); do \
+	  echo "verilator lint $$build"; \
+	  (cd rtl && verilator --lint-only -Wall --top-module $$build inr_lint.vlt -f $$build.f); \
+	done
+
+lint-slang:
+	@set -e; for build in $(BUILDS); do \
+	  echo "slang $$build"; \
+	  (cd rtl && slang --quiet --top $$build -f $$build.f); \
+	done
+
+# ------------------------------------------------------------------------------
+# Elaboration check of the whole design
+# ------------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	cd rtl && yosys -q -l ../$(BUILD)/elab/yosys.log -s ../syn/elab.ys
+
+# ------------------------------------------------------------------------------
+# Simulation
+# ------------------------------------------------------------------------------
+
+test:
+	$(PYTHON) dv/run.py $(BENCH) \
+	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
+	  $(if $(SEED),--seed $(SEED)) \
+	  --build $(BUILD)/sim
+
+# ------------------------------------------------------------------------------
+# Murphi models (outside CI)
+# ------------------------------------------------------------------------------
+
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+clean:
+	rm -rf $(BUILD)

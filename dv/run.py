@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# run.py : build and run the cocotb benches on Verilator
+# ==============================================================================
+"""Run every bench found as dv/<name>/bench.py, or the ones named.
+
+A bench.py defines TOPLEVEL, FILELISTS (paths under rtl/), TEST_MODULES and,
+where needed, EXTRA_SOURCES (paths under dv/<name>/), PARAMETERS and
+BUILD_ARGS.
+"""
+
+import argparse
+import importlib.util
+import os
+import re
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+RTL = ROOT / "rtl"
+
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-WIDTHEXPAND",
+    "-Wno-WIDTHTRUNC",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "--timescale", "1ns/1ps",
+    "-O2",
+]
+
+
+def read_filelist(path):
+    sources = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += read_filelist(path.parent / line[3:].strip())
+        else:
+            sources.append((path.parent / line).resolve())
+    return sources
+
+
+def load_bench(name):
+    spec = importlib.util.spec_from_file_location(f"bench_{name}", DV / name / "bench.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def known_issues():
+    """Tests listed as bench::test in the README's known-issues table."""
+    listed = set()
+    readme = ROOT / "README.md"
+    if readme.exists():
+        for line in readme.read_text().splitlines():
+            match = re.match(r"^\|\s*`?(\w+)::(\w+)`?\s*\|", line)
+            if match:
+                listed.add((match.group(1), match.group(2)))
+    return listed
+
+
+def count_results(name, xml_path, listed):
+    passed, failed, known = [], [], []
+    tree = ElementTree.parse(xml_path)
+    for case in tree.iter("testcase"):
+        test = case.get("name")
+        bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        if not bad:
+            passed.append(test)
+        elif (name, test) in listed:
+            known.append(test)
+        else:
+            failed.append(test)
+    return passed, failed, known
+
+
+def benches_with(testcase):
+    names = []
+    for bench_file in sorted(DV.glob("*/bench.py")):
+        bench = load_bench(bench_file.parent.name)
+        for module in bench.TEST_MODULES:
+            source = bench_file.parent / f"{module}.py"
+            if source.exists() and re.search(rf"^async def {testcase}\b", source.read_text(), re.M):
+                names.append(bench_file.parent.name)
+                break
+    return names
+
+
+def run_bench(name, testcase, seed, build_root, listed):
+    bench = load_bench(name)
+    sources = []
+    for filelist in bench.FILELISTS:
+        sources += read_filelist(RTL / filelist)
+    sources += [DV / name / extra for extra in getattr(bench, "EXTRA_SOURCES", [])]
+    unique = list(dict.fromkeys(sources))
+
+    build_dir = build_root / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=unique,
+        hdl_toplevel=bench.TOPLEVEL,
+        parameters=getattr(bench, "PARAMETERS", {}),
+        build_args=VERILATOR_ARGS + getattr(bench, "BUILD_ARGS", []),
+        build_dir=build_dir,
+        always=True,
+        log_file=build_dir / "build.log",
+    )
+
+    extra_env = {"PYTHONPATH": os.pathsep.join([str(DV), str(DV / name), os.environ.get("PYTHONPATH", "")])}
+    sys.path[:0] = [str(DV), str(DV / name)]
+    results = runner.test(
+        test_module=",".join(bench.TEST_MODULES),
+        hdl_toplevel=bench.TOPLEVEL,
+        testcase=testcase,
+        seed=seed,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env=extra_env,
+        log_file=build_dir / "test.log",
+    )
+    return count_results(name, results, listed)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("benches", nargs="*")
+    parser.add_argument("--testcase", default=None)
+    parser.add_argument("--seed", default=None)
+    parser.add_argument("--build", default=str(ROOT / "build" / "sim"))
+    args = parser.parse_args()
+
+    if args.benches:
+        names = args.benches
+    elif args.testcase:
+        names = benches_with(args.testcase)
+    else:
+        names = sorted(p.parent.name for p in DV.glob("*/bench.py"))
+    if not names:
+        print("no bench found")
+        return 1
+
+    listed = known_issues()
+    total_passed = total_failed = 0
+    for name in names:
+        try:
+            passed, failed, known = run_bench(name, args.testcase, args.seed, Path(args.build), listed)
+        except Exception as error:
+            print(f"{name}: build or run failed: {error}")
+            passed, failed, known = [], ["(build)"], []
+        for test in failed:
+            print(f"FAILED {name}::{test}")
+        for test in known:
+            print(f"KNOWN ISSUE {name}::{test} failed as listed in the README")
+        print(f"{name}: {len(passed)} passed, {len(failed)} failed, {len(known)} known issues")
+        total_passed += len(passed)
+        total_failed += len(failed)
+
+    print(f"{total_passed} passed, {total_failed} failed")
+    if total_passed == 0:
+        return 1
+    return 1 if total_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
