@@ -1,0 +1,662 @@
+# ==============================================================================
+# test_csr.py : register file tests over AXI4-Lite
+# ==============================================================================
+
+import os
+import random
+import re
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
+                                         AxiLiteWBus, AxiLiteReadBus, AxiLiteWriteBus)
+
+import csr_model as model
+from csr_model import BY_NAME, COUNTER_BASE, COUNTERS, LISTED, OKAY, REGISTERS, SLVERR
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+HEADER = Path(__file__).resolve().parents[2] / "sw" / "inr_regs.h"
+
+
+def renamed(channel, signals, optional=None):
+    """Bus class of a channel with the unit's own port names."""
+    return type(channel.__name__, (channel,), {"_signals": signals, "_optional_signals": optional or {}})
+
+
+def axil_bus(dut):
+    aw = renamed(AxiLiteAWBus, {"awaddr": "i_awaddr", "awvalid": "i_awvalid", "awready": "o_awready"})
+    w = renamed(AxiLiteWBus, {"wdata": "i_wdata", "wvalid": "i_wvalid", "wready": "o_wready"},
+                {"wstrb": "i_wstrb"})
+    b = renamed(AxiLiteBBus, {"bvalid": "o_bvalid", "bready": "i_bready"}, {"bresp": "o_bresp"})
+    ar = renamed(AxiLiteARBus, {"araddr": "i_araddr", "arvalid": "i_arvalid", "arready": "o_arready"})
+    r = renamed(AxiLiteRBus, {"rdata": "o_rdata", "rvalid": "o_rvalid", "rready": "i_rready"},
+                {"rresp": "o_rresp"})
+    return AxiLiteBus(AxiLiteWriteBus(aw(dut), w(dut), b(dut)), AxiLiteReadBus(ar(dut), r(dut)))
+
+
+def random_pauses(rng, busy):
+    while True:
+        yield rng.random() < busy
+
+
+# ==============================================================================
+# Stand-ins for the event pipeline, the fault unit and the counters
+# ==============================================================================
+
+class Neighbors:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.init_done = True
+        self.faults = deque()
+        self.overflow = 0
+        self.counters = [rng.getrandbits(32) for _ in range(64)]
+        self.last_index = 0
+        self.pop_pending = False
+        self.pops = 0
+        self.commands = []
+        self.responses = deque()
+        self.auto_respond = True
+        self.ready_rate = 0.5
+        self.cycle = 0
+
+    def idle(self):
+        dut = self.dut
+        dut.i_init_done.value = 0
+        dut.i_cmd_ready.value = 0
+        dut.i_cmd_rsp_valid.value = 0
+        dut.i_cmd_rsp.value = 0
+        dut.i_fault_head_valid.value = 0
+        dut.i_fault_head.value = 0
+        dut.i_fault_level.value = 0
+        dut.i_fault_overflow.value = 0
+        dut.i_counter_value.value = 0
+        dut.i_irq.value = 0
+
+    def respond(self, status, state, delay=1):
+        self.responses.append((self.cycle + delay, status, state))
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            self.cycle += 1
+            reset = not int(dut.i_rst_n.value)
+
+            # Pop seen last cycle takes the head now
+            if self.pop_pending:
+                self.faults.popleft()
+                self.pops += 1
+            self.pop_pending = bool(int(dut.o_fault_pop.value)) and not reset
+            if self.pop_pending:
+                assert self.faults, "pop pulse while the fault queue is empty"
+
+            # Counter value registered one cycle after its index
+            dut.i_counter_value.value = self.counters[self.last_index]
+            self.last_index = int(dut.o_counter_index.value)
+
+            # Fault queue
+            head = self.faults[0] if self.faults else None
+            dut.i_fault_head_valid.value = int(head is not None)
+            dut.i_fault_head.value = model.pack(model.FAULT_FIELDS, head) if head else 0
+            dut.i_fault_level.value = len(self.faults)
+            dut.i_fault_overflow.value = self.overflow
+            dut.i_irq.value = 0
+            dut.i_init_done.value = int(self.init_done and not reset)
+
+            # Commands: never ready during the initialization sweep
+            ready = self.init_done and self.rng.random() < self.ready_rate and not reset
+            dut.i_cmd_ready.value = int(ready)
+            if ready and int(dut.o_cmd_valid.value):
+                fields = model.unpack(self.cmd_fields(), int(dut.o_cmd.value))
+                self.commands.append(fields)
+                if self.auto_respond:
+                    self.respond(self.rng.choice(model.STATUS_CODES),
+                                 self.rng.choice(model.GROUP_STATES), self.rng.randint(1, 12))
+
+            if self.responses and self.responses[0][0] <= self.cycle:
+                _, status, state = self.responses.popleft()
+                dut.i_cmd_rsp_valid.value = 1
+                dut.i_cmd_rsp.value = (status << 2) | state
+            else:
+                dut.i_cmd_rsp_valid.value = 0
+                dut.i_cmd_rsp.value = self.rng.getrandbits(6)
+
+    def cmd_fields(self):
+        # The quota takes whatever width the command port gives it
+        fixed = sum(width for name, width in model.CMD_FIELDS if name != "quota")
+        quota_w = len(self.dut.o_cmd) - fixed
+        return tuple((name, quota_w if name == "quota" else width) for name, width in model.CMD_FIELDS)
+
+
+# ==============================================================================
+# Bench
+# ==============================================================================
+
+class CsrBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.neighbors = Neighbors(dut, self.rng)
+        self.master = None
+        self.expected = {register.name: register.reset for register in REGISTERS}
+
+    async def start(self, busy=0.4, init_cycles=0, master=True):
+        dut = self.dut
+        Clock(dut.i_clk, 2, unit="ns").start()
+        dut.i_rst_n.value = 0
+        self.drive_axil_idle()
+        self.neighbors.idle()
+        self.neighbors.init_done = init_cycles == 0
+        cocotb.start_soon(self.neighbors.run())
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        if master:
+            self.master = AxiLiteMaster(axil_bus(dut), dut.i_clk, dut.i_rst_n,
+                                        reset_active_level=False)
+            self.set_pauses(busy)
+        if init_cycles:
+            cocotb.start_soon(self.finish_init(init_cycles))
+
+    async def finish_init(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
+        self.neighbors.init_done = True
+
+    def drive_axil_idle(self):
+        dut = self.dut
+        for name in ("i_awvalid", "i_wvalid", "i_arvalid", "i_bready", "i_rready"):
+            getattr(dut, name).value = 0
+        dut.i_awaddr.value = 0
+        dut.i_araddr.value = 0
+        dut.i_wdata.value = 0
+        dut.i_wstrb.value = 0
+
+    def set_pauses(self, busy):
+        rng = self.rng
+        channels = (self.master.write_if.aw_channel, self.master.write_if.w_channel,
+                    self.master.write_if.b_channel, self.master.read_if.ar_channel,
+                    self.master.read_if.r_channel)
+        for channel in channels:
+            if busy:
+                channel.set_pause_generator(random_pauses(random.Random(rng.random()), busy))
+            else:
+                channel.clear_pause_generator()
+
+    async def write(self, offset, data, resp=OKAY):
+        result = await self.master.write(offset, int(data).to_bytes(4, "little"))
+        assert int(result.resp) == resp, f"write 0x{offset:03X} answered {result.resp}"
+
+    async def read(self, offset, resp=OKAY):
+        result = await self.master.read(offset, 4)
+        assert int(result.resp) == resp, f"read 0x{offset:03X} answered {result.resp}"
+        return int.from_bytes(result.data, "little")
+
+    async def check(self, name, expected=None):
+        register = BY_NAME[name]
+        value = await self.read(register.offset)
+        if expected is None:
+            expected = self.expected[name] if register.access == "RW" else register.reset
+        assert value == expected, f"{name} reads 0x{value:08X}, expected 0x{expected:08X}"
+
+    async def check_outputs(self):
+        dut = self.dut
+        await ReadOnly()
+        assert int(dut.o_timeout.value) == self.expected["TIMEOUT"]
+        assert int(dut.o_retention.value) == self.expected["RETENTION"]
+        assert int(dut.o_retries.value) == self.expected["RETRIES"]
+        assert int(dut.o_irq_enable.value) == self.expected["IRQ_ENABLE"]
+        await FallingEdge(dut.i_clk)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.i_clk)
+
+
+def random_fault(rng):
+    return {"kind": rng.randint(1, 14), "group": rng.getrandbits(10), "seq": rng.getrandbits(16),
+            "slot": rng.getrandbits(9), "rank": rng.getrandbits(6)}
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value once reset ends."""
+    bench = CsrBench(dut, SEED)
+    await bench.start()
+    await bench.check_outputs()
+    for register in REGISTERS:
+        expected = 1 if register.name == "STATUS" else register.reset
+        await bench.check(register.name, expected)
+    for index in range(COUNTERS):
+        value = await bench.read(COUNTER_BASE + 4 * index)
+        assert value == bench.neighbors.counters[index], f"COUNTER[{index}] reads 0x{value:08X}"
+
+
+@cocotb.test()
+async def test_access_types(dut):
+    """RW registers keep their fields, RO registers ignore writes, WO read as zero."""
+    bench = CsrBench(dut, SEED + 1)
+    await bench.start()
+    rng = bench.rng
+    order = list(REGISTERS) * 6
+    rng.shuffle(order)
+    for register in order:
+        if register.name in ("GRP_CMD", "FAULT_POP"):
+            await bench.check(register.name, 0)
+            continue
+        data = rng.getrandbits(32)
+        await bench.write(register.offset, data)
+        if register.access == "RW":
+            bench.expected[register.name] = model.stored_value(register, data)
+        expected = 1 if register.name == "STATUS" else None
+        await bench.check(register.name, expected)
+    for register in REGISTERS:
+        expected = 1 if register.name == "STATUS" else None
+        if register.access != "WO":
+            await bench.check(register.name, expected)
+    await bench.check_outputs()
+    assert not bench.neighbors.commands, "a command left without a GRP_CMD write"
+
+
+@cocotb.test()
+async def test_clamping(dut):
+    """TIMEOUT and RETENTION store 1,024 for any write below it."""
+    bench = CsrBench(dut, SEED + 2)
+    await bench.start()
+    rng = bench.rng
+    values = [0, 1, 1023, 1024, 1025, 0xFFFF_FFFF, 0x8000_0000]
+    values += [rng.randrange(1024) for _ in range(8)] + [rng.getrandbits(32) for _ in range(8)]
+    for name in ("TIMEOUT", "RETENTION"):
+        for data in values:
+            await bench.write(BY_NAME[name].offset, data)
+            bench.expected[name] = max(data, 1024)
+            await bench.check(name)
+            await bench.check_outputs()
+    for data in range(0, 32, 3):
+        await bench.write(BY_NAME["RETRIES"].offset, data | 0xABC0)
+        bench.expected["RETRIES"] = data & 0xF
+        await bench.check("RETRIES")
+        await bench.check_outputs()
+
+
+@cocotb.test()
+async def test_unlisted_addresses(dut):
+    """Every unlisted address reads zero with SLVERR and ignores writes with SLVERR."""
+    bench = CsrBench(dut, SEED + 3)
+    await bench.start(busy=0.2)
+    for register in REGISTERS:
+        if register.access == "RW":
+            data = bench.rng.getrandbits(32)
+            await bench.write(register.offset, data)
+            bench.expected[register.name] = model.stored_value(register, data)
+    unlisted = [offset for offset in range(0, 0x1000, 4) if offset not in LISTED]
+    assert len(unlisted) == 1024 - len(LISTED)
+    for offset in unlisted:
+        assert await bench.read(offset, SLVERR) == 0, f"0x{offset:03X} reads non-zero"
+        await bench.write(offset, 0xFFFF_FFFF, SLVERR)
+    for register in REGISTERS:
+        if register.access == "RW":
+            await bench.check(register.name)
+    assert not bench.neighbors.commands
+
+
+@cocotb.test()
+async def test_group_commands(dut):
+    """GRP_CMD captures the staging registers and stays busy until the response."""
+    bench = CsrBench(dut, SEED + 4)
+    await bench.start()
+    rng = bench.rng
+    neighbors = bench.neighbors
+    neighbors.auto_respond = False
+    status_offset = BY_NAME["GRP_STATUS"].offset
+    quota_w = len(dut.o_cmd) - sum(width for name, width in model.CMD_FIELDS if name != "quota")
+
+    for round_index in range(40):
+        group = rng.getrandbits(10)
+        children = rng.getrandbits(64)
+        config = rng.getrandbits(32)
+        quota = rng.randrange(1 << quota_w) if round_index % 3 else rng.choice((0, 1, 511, 256))
+        kind = rng.choice((model.CMD_CREATE, model.CMD_DESTROY, model.CMD_QUERY))
+        await bench.write(BY_NAME["GRP_ID"].offset, group | 0xFC00)
+        await bench.write(BY_NAME["GRP_CHILDREN_LO"].offset, children & 0xFFFF_FFFF)
+        await bench.write(BY_NAME["GRP_CHILDREN_HI"].offset, children >> 32)
+        await bench.write(BY_NAME["GRP_CONFIG"].offset, config)
+        await bench.write(BY_NAME["GRP_QUOTA"].offset, quota)
+        await bench.write(BY_NAME["GRP_CMD"].offset, kind | (rng.getrandbits(30) << 2))
+
+        # Staging may change while busy, and a second command is refused
+        await bench.write(BY_NAME["GRP_ID"].offset, rng.getrandbits(10))
+        assert await bench.read(status_offset) == model.grp_status_word(1, 0, 0)
+        await bench.write(BY_NAME["GRP_CMD"].offset, model.CMD_QUERY, SLVERR)
+        while not neighbors.commands:
+            await bench.cycles(1)
+        assert len(neighbors.commands) == 1, "more than one command presented"
+        command = neighbors.commands.pop()
+        expected = {"kind": kind, "group": group, "children": children, "quota": quota}
+        expected.update(model.grp_config_fields(config))
+        assert command == expected, f"command {command} expected {expected}"
+
+        await bench.cycles(rng.randint(0, 20))
+        assert await bench.read(status_offset) == model.grp_status_word(1, 0, 0)
+        status = rng.choice(model.STATUS_CODES)
+        state = rng.choice(model.GROUP_STATES)
+        neighbors.respond(status, state)
+        await bench.cycles(3)
+        assert await bench.read(status_offset) == model.grp_status_word(0, status, state)
+        assert await bench.read(status_offset) == model.grp_status_word(0, status, state)
+
+    # A command code of zero is ignored
+    await bench.write(BY_NAME["GRP_CMD"].offset, 0)
+    await bench.cycles(20)
+    assert not neighbors.commands
+    assert await bench.read(status_offset) & 1 == 0
+
+
+@cocotb.test()
+async def test_command_quota_range(dut):
+    """Quotas up to the register's ten bits reach the command unchanged."""
+    bench = CsrBench(dut, SEED + 5)
+    await bench.start(busy=0.0)
+    neighbors = bench.neighbors
+    failures = []
+    for quota in (0, 1, 511, 512, 513, 1023):
+        await bench.write(BY_NAME["GRP_QUOTA"].offset, quota)
+        await bench.write(BY_NAME["GRP_CHILDREN_LO"].offset, 1)
+        await bench.write(BY_NAME["GRP_CMD"].offset, model.CMD_CREATE)
+        while not neighbors.commands:
+            await bench.cycles(1)
+        command = neighbors.commands.pop()
+        await bench.cycles(14)
+        if command["quota"] != quota:
+            failures.append((quota, command["quota"]))
+    assert not failures, f"quota written, quota in the command: {failures}"
+
+
+@cocotb.test()
+async def test_random_commands(dut):
+    """Back-to-back commands with random acceptance and response delays."""
+    bench = CsrBench(dut, SEED + 6)
+    await bench.start(busy=0.5)
+    rng = bench.rng
+    neighbors = bench.neighbors
+    neighbors.ready_rate = 0.3
+    refused = 0
+    issued = 0
+    for _ in range(300):
+        kind = rng.choice((0, 1, 2, 3))
+        await bench.write(BY_NAME["GRP_ID"].offset, rng.getrandbits(10))
+        result = await bench.master.write(BY_NAME["GRP_CMD"].offset, kind.to_bytes(4, "little"))
+        if int(result.resp) == SLVERR:
+            refused += 1
+        elif kind:
+            issued += 1
+        await bench.cycles(rng.randint(0, 8))
+    while int(dut.o_cmd_valid.value) or neighbors.responses:
+        await bench.cycles(1)
+    await bench.cycles(20)
+    assert len(neighbors.commands) == issued, f"{len(neighbors.commands)} commands for {issued} writes"
+    assert refused > 10 and issued > 10, f"{refused} refused, {issued} issued"
+
+
+@cocotb.test()
+async def test_fault_head_and_pop(dut):
+    """FAULT_HEAD shows the head record and FAULT_POP removes exactly one."""
+    bench = CsrBench(dut, SEED + 7)
+    await bench.start()
+    rng = bench.rng
+    neighbors = bench.neighbors
+    head_names = ("FAULT_HEAD0", "FAULT_HEAD1", "FAULT_HEAD2")
+    writes = 0
+    for _ in range(12):
+        neighbors.faults.extend(random_fault(rng) for _ in range(rng.randint(0, 6)))
+        neighbors.overflow = rng.getrandbits(32)
+        await bench.cycles(2)
+        while True:
+            head = neighbors.faults[0] if neighbors.faults else None
+            for name, expected in zip(head_names, model.fault_head_words(head)):
+                await bench.check(name, expected)
+            await bench.check("FAULT_LEVEL", len(neighbors.faults))
+            await bench.check("FAULT_OVERFLOW", neighbors.overflow)
+            await bench.check("IRQ_STATUS", int(head is not None))
+            pops_before = neighbors.pops
+            await bench.write(BY_NAME["FAULT_POP"].offset, rng.getrandbits(32))
+            writes += 1
+            await bench.cycles(3)
+            assert neighbors.pops == pops_before + int(head is not None), "pop count wrong"
+            if head is None:
+                break
+    assert writes > 20
+
+
+@cocotb.test()
+async def test_counter_reads(dut):
+    """COUNTER[i] returns counter i, whose value comes one cycle after its index."""
+    bench = CsrBench(dut, SEED + 8)
+    await bench.start()
+    rng = bench.rng
+    neighbors = bench.neighbors
+    for _ in range(6):
+        neighbors.counters = [rng.getrandbits(32) for _ in range(64)]
+        order = list(range(COUNTERS))
+        rng.shuffle(order)
+        for index in order:
+            value = await bench.read(COUNTER_BASE + 4 * index)
+            assert value == neighbors.counters[index], f"COUNTER[{index}] reads 0x{value:08X}"
+
+
+@cocotb.test()
+async def test_byte_offsets(dut):
+    """Address bits 1:0 are ignored on both channels."""
+    bench = CsrBench(dut, SEED + 9)
+    await bench.start(master=False)
+    driver = DirectDriver(dut)
+    for register in REGISTERS:
+        if register.access != "RW":
+            continue
+        data = bench.rng.getrandbits(32)
+        resp = await driver.write(register.offset | bench.rng.randint(1, 3), data)
+        assert resp == OKAY
+        bench.expected[register.name] = model.stored_value(register, data)
+        value, resp = await driver.read(register.offset | bench.rng.randint(1, 3))
+        assert (value, resp) == (bench.expected[register.name], OKAY), register.name
+
+
+# ==============================================================================
+# Reset behaviour, driven cycle by cycle
+# ==============================================================================
+
+class DirectDriver:
+    """Drives the five channels itself, so that every cycle is under control."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def write(self, offset, data):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_awvalid.value = 1
+        dut.i_awaddr.value = offset
+        dut.i_wvalid.value = 1
+        dut.i_wdata.value = data
+        dut.i_wstrb.value = 0xF
+        dut.i_bready.value = 1
+        aw_done = w_done = False
+        while True:
+            await ReadOnly()
+            aw_done |= bool(int(dut.o_awready.value))
+            w_done |= bool(int(dut.o_wready.value))
+            bvalid = int(dut.o_bvalid.value)
+            resp = int(dut.o_bresp.value)
+            await FallingEdge(dut.i_clk)
+            if aw_done:
+                dut.i_awvalid.value = 0
+            if w_done:
+                dut.i_wvalid.value = 0
+            if bvalid:
+                dut.i_bready.value = 0
+                return resp
+
+    async def read(self, offset):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_arvalid.value = 1
+        dut.i_araddr.value = offset
+        dut.i_rready.value = 1
+        while True:
+            await ReadOnly()
+            ar_done = bool(int(dut.o_arready.value))
+            rvalid = int(dut.o_rvalid.value)
+            data, resp = int(dut.o_rdata.value), int(dut.o_rresp.value)
+            await FallingEdge(dut.i_clk)
+            if ar_done:
+                dut.i_arvalid.value = 0
+            if rvalid:
+                dut.i_rready.value = 0
+                return data, resp
+
+
+async def hold_reset_and_check(dut, cycles):
+    """Hold reset with every request valid, and check that nothing is accepted."""
+    dut.i_rst_n.value = 0
+    dut.i_awvalid.value = 1
+    dut.i_wvalid.value = 1
+    dut.i_arvalid.value = 1
+    dut.i_bready.value = 1
+    dut.i_rready.value = 1
+    for _ in range(cycles):
+        await ReadOnly()
+        for name in ("o_awready", "o_wready", "o_arready"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+        await FallingEdge(dut.i_clk)
+        await ReadOnly()
+        for name in ("o_bvalid", "o_rvalid", "o_cmd_valid", "o_fault_pop"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+        await FallingEdge(dut.i_clk)
+
+
+async def first_cycle_access(dut, offset, data, read_offset):
+    """Present a write and a read in the first cycle after reset; both are taken at once."""
+    dut.i_rst_n.value = 1
+    dut.i_awaddr.value = offset
+    dut.i_wdata.value = data
+    dut.i_wstrb.value = 0xF
+    dut.i_araddr.value = read_offset
+    await ReadOnly()
+    for name in ("o_awready", "o_wready", "o_arready"):
+        assert int(getattr(dut, name).value) == 1, f"{name} low in the first cycle after reset"
+    await FallingEdge(dut.i_clk)
+    dut.i_awvalid.value = 0
+    dut.i_wvalid.value = 0
+    dut.i_arvalid.value = 0
+    bresp = rresp = rdata = None
+    for _ in range(10):
+        await ReadOnly()
+        if int(dut.o_bvalid.value) and bresp is None:
+            bresp = int(dut.o_bresp.value)
+        if int(dut.o_rvalid.value) and rresp is None:
+            rresp = int(dut.o_rresp.value)
+            rdata = int(dut.o_rdata.value)
+        await FallingEdge(dut.i_clk)
+    dut.i_bready.value = 0
+    dut.i_rready.value = 0
+    return bresp, rresp, rdata
+
+
+@cocotb.test()
+async def test_reset_handshakes(dut):
+    """Ready is low only during reset, and the first cycle after reset is served."""
+    rng = random.Random(SEED + 10)
+    neighbors = Neighbors(dut, rng)
+    Clock(dut.i_clk, 2, unit="ns").start()
+    neighbors.idle()
+    cocotb.start_soon(neighbors.run())
+    driver = DirectDriver(dut)
+    await FallingEdge(dut.i_clk)
+    await hold_reset_and_check(dut, 4)
+
+    bresp, rresp, rdata = await first_cycle_access(dut, BY_NAME["RETRIES"].offset, 9,
+                                                   BY_NAME["RETENTION"].offset)
+    assert (bresp, rresp, rdata) == (OKAY, OKAY, 16384)
+    assert await driver.read(BY_NAME["RETRIES"].offset) == (9, OKAY)
+
+    # Reset in mid-traffic: a write whose data never came, and a read in flight
+    await driver.write(BY_NAME["TIMEOUT"].offset, 5000)
+    await FallingEdge(dut.i_clk)
+    dut.i_awvalid.value = 1
+    dut.i_awaddr.value = BY_NAME["IRQ_ENABLE"].offset
+    dut.i_arvalid.value = 1
+    dut.i_araddr.value = BY_NAME["ID"].offset
+    await FallingEdge(dut.i_clk)
+    dut.i_awvalid.value = 0
+    dut.i_arvalid.value = 0
+    await hold_reset_and_check(dut, 2)
+    bresp, rresp, rdata = await first_cycle_access(dut, BY_NAME["GRP_QUOTA"].offset, 77,
+                                                   BY_NAME["TIMEOUT"].offset)
+    assert (bresp, rresp, rdata) == (OKAY, OKAY, 4096)
+    assert await driver.read(BY_NAME["IRQ_ENABLE"].offset) == (0, OKAY)
+    assert await driver.read(BY_NAME["GRP_QUOTA"].offset) == (77, OKAY)
+
+    # A single-cycle reset between two accesses
+    await FallingEdge(dut.i_clk)
+    await hold_reset_and_check(dut, 1)
+    bresp, rresp, rdata = await first_cycle_access(dut, BY_NAME["IRQ_ENABLE"].offset, 1,
+                                                   BY_NAME["GRP_QUOTA"].offset)
+    assert (bresp, rresp, rdata) == (OKAY, OKAY, 0)
+
+
+@cocotb.test()
+async def test_command_during_sweep(dut):
+    """A command written during the initialization sweep stays busy until it is taken."""
+    bench = CsrBench(dut, SEED + 11)
+    await bench.start(init_cycles=300)
+    neighbors = bench.neighbors
+    neighbors.auto_respond = False
+    await bench.check("STATUS", 0)
+    await bench.write(BY_NAME["GRP_CHILDREN_LO"].offset, 0xF0)
+    await bench.write(BY_NAME["GRP_CMD"].offset, model.CMD_CREATE)
+    polls = 0
+    while not neighbors.init_done:
+        status = await bench.read(BY_NAME["GRP_STATUS"].offset)
+        if neighbors.init_done:
+            break
+        assert status == model.grp_status_word(1, 0, 0)
+        assert not neighbors.commands and int(dut.o_cmd_valid.value) == 1
+        polls += 1
+    assert polls > 5
+    await bench.check("STATUS", 1)
+    while not neighbors.commands:
+        await bench.cycles(1)
+    assert neighbors.commands[0]["children"] == 0xF0
+    assert await bench.read(BY_NAME["GRP_STATUS"].offset) == model.grp_status_word(1, 0, 0)
+    neighbors.respond(0, 1)
+    await bench.cycles(3)
+    assert await bench.read(BY_NAME["GRP_STATUS"].offset) == model.grp_status_word(0, 0, 1)
+
+
+# ==============================================================================
+# Register header
+# ==============================================================================
+
+@cocotb.test()
+async def test_register_header(dut):
+    """The C register header gives the same offsets and reset values as the map."""
+    await Timer(1, unit="ns")
+    text = HEADER.read_text()
+    defines = {name: int(value.rstrip("uU"), 0) for name, value in
+               re.findall(r"#define\s+(INR_\w+)\s+\(?(0x[0-9A-Fa-f]+[uU]?|\d+[uU]?)\)?", text)}
+    for register in REGISTERS:
+        assert defines.get(f"INR_REG_{register.name}") == register.offset, register.name
+    for register in REGISTERS:
+        if register.access == "RW" or register.name in ("ID", "CONFIG"):
+            assert defines.get(f"INR_RESET_{register.name}") == register.reset, register.name
+    assert defines["INR_REG_COUNTER_BASE"] == COUNTER_BASE
+    assert defines["INR_COUNTERS"] == COUNTERS

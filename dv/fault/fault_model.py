@@ -1,0 +1,151 @@
+# ==============================================================================
+# fault_model.py : reference model of the fault queue and counters
+# ==============================================================================
+
+from collections import deque
+from dataclasses import dataclass
+
+PORTS = 4
+BANKS = 4
+QUEUE_DEPTH = 64
+COUNTER_MASK = (1 << 32) - 1
+
+# ==============================================================================
+# Record and pulse layouts
+# ==============================================================================
+
+RECORD_FIELDS = (("kind", 5), ("group", 10), ("seq", 16), ("slot", 9), ("rank", 6))
+RECORD_W = sum(width for _, width in RECORD_FIELDS)
+
+INGRESS_PULSES = ("crc", "length", "opcode", "dtype", "op", "count", "membership",
+                  "truncated", "overlength")
+BANK_PULSES = ("corrected", "uncorrectable", "stale_beat")
+PIPE_PULSES = ("membership", "dtype", "op", "count_mismatch", "nack_no_slot", "nack_window",
+               "nack_stale", "duplicate", "ctrl_dropped", "unexpected", "replay", "abort",
+               "retx_request", "resend")
+EGRESS_PULSES = ("send_dropped", "discard")
+
+# Counter names in index order, and the pulses each one counts
+COUNTERS = (
+    ("ECC_CORRECTED", (("bank", "corrected"),)),
+    ("ECC_UNCORRECTABLE", (("bank", "uncorrectable"),)),
+    ("STALE_BEATS", (("bank", "stale_beat"),)),
+    ("HDR_CRC", (("ingress", "crc"),)),
+    ("HDR_LENGTH", (("ingress", "length"),)),
+    ("HDR_OPCODE", (("ingress", "opcode"),)),
+    ("HDR_TYPE", (("ingress", "dtype"), ("pipe", "dtype"))),
+    ("HDR_OPERATOR", (("ingress", "op"), ("pipe", "op"))),
+    ("HDR_COUNT", (("ingress", "count"),)),
+    ("HDR_MEMBERSHIP", (("ingress", "membership"), ("pipe", "membership"))),
+    ("COUNT_MISMATCH", (("pipe", "count_mismatch"),)),
+    ("TRUNCATED", (("ingress", "truncated"),)),
+    ("OVERLENGTH", (("ingress", "overlength"),)),
+    ("NACK_NO_SLOT", (("pipe", "nack_no_slot"),)),
+    ("NACK_WINDOW", (("pipe", "nack_window"),)),
+    ("NACK_STALE", (("pipe", "nack_stale"),)),
+    ("DUPLICATES", (("pipe", "duplicate"),)),
+    ("CTRL_DROPPED", (("pipe", "ctrl_dropped"),)),
+    ("UNEXPECTED", (("pipe", "unexpected"),)),
+    ("REPLAYS", (("pipe", "replay"),)),
+    ("ABORTS", (("pipe", "abort"),)),
+    ("RETX_REQUESTS", (("pipe", "retx_request"),)),
+    ("RESENDS", (("pipe", "resend"),)),
+    ("SEND_DROPPED", (("egress", "send_dropped"),)),
+    ("DISCARDS", (("egress", "discard"),)),
+)
+
+
+@dataclass(frozen=True)
+class Record:
+    kind: int
+    group: int
+    seq: int
+    slot: int
+    rank: int
+
+    def pack(self):
+        value = 0
+        for name, width in RECORD_FIELDS:
+            value = (value << width) | getattr(self, name)
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        fields = {}
+        for name, width in reversed(RECORD_FIELDS):
+            fields[name] = value & ((1 << width) - 1)
+            value >>= width
+        return cls(**fields)
+
+
+def pack_pulses(names, pulses):
+    """Pack a set of pulse names into a struct, first name in the top bit."""
+    value = 0
+    for name in names:
+        value = (value << 1) | int(name in pulses)
+    return value
+
+
+def pack_array(values, width):
+    """Pack a list into a packed array, element 0 in the low bits."""
+    result = 0
+    for index, value in enumerate(values):
+        result |= value << (index * width)
+    return result
+
+
+# ==============================================================================
+# Model
+# ==============================================================================
+
+class FaultModel:
+    """Cycle model of the queue as the specification states it."""
+
+    def __init__(self):
+        self.queue = deque()
+        self.overflow = 0
+        self.last_port = 0
+        self.irq = False
+        self.counts = [0] * len(COUNTERS)
+
+    def expected_ready(self, pipe_valid, ing_valid, pop):
+        """Ready vector for this cycle: the pipeline first, then round robin."""
+        room = len(self.queue) < QUEUE_DEPTH or pop
+        if pipe_valid or not room:
+            return 0
+        for offset in range(1, PORTS + 1):
+            port = (self.last_port + offset) % PORTS
+            if ing_valid[port]:
+                return 1 << port
+        return 0
+
+    def step(self, pipe_record, ing_records, ready, pop, irq_enable):
+        """Advance one clock edge. pipe_record is None when not valid."""
+        self.irq = bool(self.queue) and irq_enable
+        room = len(self.queue) < QUEUE_DEPTH or pop
+        if pop:
+            self.queue.popleft()
+        if pipe_record is not None:
+            if room:
+                self.queue.append(pipe_record)
+            else:
+                self.overflow = (self.overflow + 1) & COUNTER_MASK
+        elif ready:
+            port = ready.bit_length() - 1
+            self.queue.append(ing_records[port])
+            self.last_port = port
+
+    def count(self, ingress, banks, pipe, egress):
+        """Add one cycle of pulses, each argument a set of pulse names."""
+        for index, (_, sources) in enumerate(COUNTERS):
+            total = 0
+            for source, name in sources:
+                if source == "ingress":
+                    total += sum(name in pulses for pulses in ingress)
+                elif source == "bank":
+                    total += sum(name in pulses for pulses in banks)
+                elif source == "pipe":
+                    total += name in pipe
+                else:
+                    total += name in egress
+            self.counts[index] = (self.counts[index] + total) & COUNTER_MASK

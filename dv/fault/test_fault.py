@@ -1,0 +1,304 @@
+# ==============================================================================
+# test_fault.py : fault queue, interrupt and counter tests
+# ==============================================================================
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from fault_model import (BANK_PULSES, COUNTER_MASK, COUNTERS, EGRESS_PULSES, INGRESS_PULSES,
+                         PIPE_PULSES, PORTS, BANKS, QUEUE_DEPTH, RECORD_W, FaultModel, Record,
+                         pack_array, pack_pulses)
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+# A counter read may see the count of any of these recent cycles
+READ_WINDOW = 4
+
+
+def random_record(rng):
+    return Record(kind=rng.randint(1, 14), group=rng.getrandbits(10), seq=rng.getrandbits(16),
+                  slot=rng.getrandbits(9), rank=rng.getrandbits(6))
+
+
+# ==============================================================================
+# Bench
+# ==============================================================================
+
+class FaultBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = FaultModel()
+        self.waiting = [deque() for _ in range(PORTS)]
+        self.offered = [None] * PORTS
+        self.snapshots = deque(maxlen=READ_WINDOW + 2)
+        self.last_index = 0
+        self.irq_enable = 0
+        self.handshakes = [0] * PORTS
+        self.pipe_waits = 0
+
+    async def start(self):
+        Clock(self.dut.i_clk, 2, unit="ns").start()
+        await self.reset(4)
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.i_ing_fault_valid.value = 0
+        dut.i_ing_fault.value = 0
+        dut.i_pipe_fault_valid.value = 0
+        dut.i_pipe_fault.value = 0
+        dut.i_ingress_count.value = 0
+        dut.i_bank_count.value = 0
+        dut.i_pipe_count.value = 0
+        dut.i_egress_count.value = 0
+        dut.i_pop.value = 0
+        dut.i_counter_index.value = 0
+        dut.i_irq_enable.value = self.irq_enable
+
+    async def reset(self, cycles):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 0
+        self.drive_idle()
+        for _ in range(cycles):
+            await FallingEdge(dut.i_clk)
+            self.drive_idle()
+
+            # Records offered during reset must not be taken
+            dut.i_ing_fault_valid.value = (1 << PORTS) - 1
+            dut.i_pipe_fault_valid.value = self.rng.getrandbits(1)
+            await ReadOnly()
+            assert int(dut.o_irq.value) == 0, "interrupt high during reset"
+            assert int(dut.o_ing_fault_ready.value) == 0, "ingress ready during reset"
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        self.drive_idle()
+        self.model = FaultModel()
+        self.waiting = [deque() for _ in range(PORTS)]
+        self.offered = [None] * PORTS
+        self.snapshots.clear()
+        self.snapshots.append(list(self.model.counts))
+
+    async def cycle(self, pipe_record=None, pop=False, pulses=None, index=None, falling=True):
+        """Drive one cycle, check every output against the model, then advance it."""
+        dut = self.dut
+        model = self.model
+        if falling:
+            await FallingEdge(dut.i_clk)
+
+        # Ingress offers
+        for port in range(PORTS):
+            if self.offered[port] is None and self.waiting[port]:
+                self.offered[port] = self.waiting[port].popleft()
+        ing_valid = [record is not None for record in self.offered]
+        dut.i_ing_fault_valid.value = pack_array([int(valid) for valid in ing_valid], 1)
+        dut.i_ing_fault.value = pack_array(
+            [record.pack() if record else 0 for record in self.offered], RECORD_W)
+
+        # Pipeline record, pop and interrupt enable
+        dut.i_pipe_fault_valid.value = int(pipe_record is not None)
+        dut.i_pipe_fault.value = pipe_record.pack() if pipe_record else 0
+        pop = pop and bool(model.queue)
+        dut.i_pop.value = int(pop)
+        dut.i_irq_enable.value = self.irq_enable
+
+        # Counter pulses and read index
+        ingress, banks, pipe, egress = pulses or ([set()] * PORTS, [set()] * BANKS, set(), set())
+        dut.i_ingress_count.value = pack_array(
+            [pack_pulses(INGRESS_PULSES, p) for p in ingress], len(INGRESS_PULSES))
+        dut.i_bank_count.value = pack_array(
+            [pack_pulses(BANK_PULSES, p) for p in banks], len(BANK_PULSES))
+        dut.i_pipe_count.value = pack_pulses(PIPE_PULSES, pipe)
+        dut.i_egress_count.value = pack_pulses(EGRESS_PULSES, egress)
+        index = self.rng.randrange(64) if index is None else index
+        dut.i_counter_index.value = index
+
+        await ReadOnly()
+
+        # Queue, overflow and interrupt
+        head_valid = int(dut.o_head_valid.value)
+        assert head_valid == int(bool(model.queue)), "head valid differs from the model"
+        if head_valid:
+            head = Record.unpack(int(dut.o_head.value))
+            assert head == model.queue[0], f"head {head} expected {model.queue[0]}"
+        assert int(dut.o_level.value) == len(model.queue), "level differs from the model"
+        assert int(dut.o_overflow.value) == model.overflow, "overflow count differs"
+        assert int(dut.o_irq.value) == int(model.irq), "interrupt differs from the model"
+
+        # Arbitration
+        ready = int(dut.o_ing_fault_ready.value)
+        expected = model.expected_ready(pipe_record is not None, ing_valid, pop)
+        assert ready == expected, f"ingress ready {ready:04b} expected {expected:04b}"
+        if pipe_record is not None and any(ing_valid):
+            self.pipe_waits += 1
+
+        # Counter read of the index presented last cycle
+        value = int(dut.o_counter_value.value)
+        if self.last_index < len(COUNTERS):
+            allowed = {snapshot[self.last_index] for snapshot in self.snapshots}
+        else:
+            allowed = {0}
+        assert value in allowed, (
+            f"counter {self.last_index} read {value}, recent counts {sorted(allowed)}")
+        self.last_index = index
+
+        # Advance the model across the edge
+        model.step(pipe_record, self.offered, ready, pop, bool(self.irq_enable))
+        for port in range(PORTS):
+            if ready >> port & 1:
+                self.offered[port] = None
+                self.handshakes[port] += 1
+        model.count(ingress, banks, pipe, egress)
+        self.snapshots.append(list(model.counts))
+
+    def random_pulses(self, density):
+        rng = self.rng
+
+        def pick(names):
+            return {name for name in names if rng.random() < density}
+
+        return ([pick(INGRESS_PULSES) for _ in range(PORTS)], [pick(BANK_PULSES) for _ in range(BANKS)],
+                pick(PIPE_PULSES), pick(EGRESS_PULSES))
+
+    async def drain(self):
+        while self.model.queue or any(self.offered) or any(self.waiting):
+            await self.cycle(pop=True)
+
+    async def read_all_counters(self):
+        """Read every counter once the pulses have settled, when only one value fits."""
+        for _ in range(READ_WINDOW + 2):
+            await self.cycle()
+        assert all(snapshot == self.model.counts for snapshot in self.snapshots)
+        for index in range(len(COUNTERS)):
+            await self.cycle(index=index)
+        await self.cycle()
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+@cocotb.test()
+async def test_queue_order(dut):
+    """Random records from every source with random pops keep their order."""
+    bench = FaultBench(dut, SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.irq_enable = 1
+    for phase in range(6):
+        pipe_rate = (0.05, 0.3, 0.9, 0.0, 0.5, 0.2)[phase]
+        ing_rate = (0.2, 0.5, 0.9, 0.9, 0.1, 0.6)[phase]
+        pop_rate = (0.5, 0.3, 0.2, 0.9, 0.6, 0.1)[phase]
+        for _ in range(600):
+            for port in range(PORTS):
+                if rng.random() < ing_rate / 2:
+                    bench.waiting[port].append(random_record(rng))
+            pipe = random_record(rng) if rng.random() < pipe_rate else None
+            await bench.cycle(pipe_record=pipe, pop=rng.random() < pop_rate)
+    await bench.drain()
+    assert all(count > 100 for count in bench.handshakes), f"ports served {bench.handshakes}"
+    assert bench.pipe_waits > 50, "the pipeline rarely met a waiting ingress record"
+
+
+@cocotb.test()
+async def test_overflow(dut):
+    """A full queue loses pipeline records and counts them, ingress records wait."""
+    bench = FaultBench(dut, SEED + 1)
+    await bench.start()
+    rng = bench.rng
+    for _ in range(QUEUE_DEPTH + 40):
+        await bench.cycle(pipe_record=random_record(rng))
+    assert bench.model.overflow == 40
+    for port in range(PORTS):
+        bench.waiting[port].append(random_record(rng))
+    for _ in range(20):
+        await bench.cycle()
+    assert all(record is not None for record in bench.offered), "ingress record taken while full"
+
+    # A record and a pop in the same cycle both take effect, also when full
+    for _ in range(30):
+        await bench.cycle(pipe_record=random_record(rng), pop=True)
+    assert bench.model.overflow == 40
+    await bench.cycle(pop=True)
+    for _ in range(12):
+        await bench.cycle()
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_interrupt(dut):
+    """The interrupt follows a non-empty queue and the enable, one cycle late."""
+    bench = FaultBench(dut, SEED + 2)
+    await bench.start()
+    rng = bench.rng
+    for _ in range(2000):
+        if rng.random() < 0.05:
+            bench.irq_enable ^= 1
+        pipe = random_record(rng) if rng.random() < 0.1 else None
+        await bench.cycle(pipe_record=pipe, pop=rng.random() < 0.12)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_counters(dut):
+    """Random simultaneous pulses on every counter input add up exactly."""
+    bench = FaultBench(dut, SEED + 3)
+    await bench.start()
+    for density in (0.05, 0.5, 1.0, 0.2):
+        for _ in range(800):
+            await bench.cycle(pulses=bench.random_pulses(density))
+    await bench.read_all_counters()
+    names = [name for name, _ in COUNTERS]
+    assert bench.model.counts[names.index("HDR_TYPE")] > 800 * 5, "never five pulses a cycle"
+
+
+@cocotb.test()
+async def test_counter_wrap(dut):
+    """Counters started just below 2^32 wrap to small values."""
+    bench = FaultBench(dut, SEED + 4)
+    await bench.start()
+    start = [COUNTER_MASK - bench.rng.randrange(40) for _ in COUNTERS]
+    packed = 0
+    for index, value in enumerate(start):
+        packed |= value << (32 * index)
+    await FallingEdge(dut.i_clk)
+    dut.u_counters.count_r.value = packed
+    bench.model.counts = list(start)
+    bench.snapshots.append(list(start))
+    await bench.cycle(falling=False)
+    for _ in range(200):
+        await bench.cycle(pulses=bench.random_pulses(0.5))
+    await bench.read_all_counters()
+    assert all(count < 1000 for count in bench.model.counts), "not every counter wrapped"
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic empties the queue and clears every count."""
+    bench = FaultBench(dut, SEED + 5)
+    await bench.start()
+    rng = bench.rng
+    bench.irq_enable = 1
+    for _ in range(400):
+        for port in range(PORTS):
+            if rng.random() < 0.3:
+                bench.waiting[port].append(random_record(rng))
+        pipe = random_record(rng) if rng.random() < 0.4 else None
+        await bench.cycle(pipe_record=pipe, pop=rng.random() < 0.2, pulses=bench.random_pulses(0.3))
+    assert bench.model.queue, "queue empty before the reset"
+    await bench.reset(3)
+
+    # First cycle after reset: a record from each source is taken at once
+    for port in range(PORTS):
+        bench.waiting[port].append(random_record(rng))
+    await bench.cycle(falling=False)
+    await bench.cycle(pipe_record=random_record(rng))
+    for _ in range(10):
+        await bench.cycle()
+    await bench.read_all_counters()
+    await bench.drain()

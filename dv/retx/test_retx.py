@@ -1,0 +1,456 @@
+# ==============================================================================
+# test_retx.py : slot and group deadline tests against the timer model
+# ==============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from retx_model import (ARM_FIELDS, EVENT_FIELDS, GROUP_PERIOD, SLOT_PERIOD, TIMER_ABORT,
+                        TIMER_GROUP, TIMER_RETENTION, TIMER_RETRY, TimerModel, pack, unpack)
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+# Extra lateness allowed for every cycle in which the output was occupied
+BUSY_COST = 4
+
+
+def slot_arm(slot, kind=TIMER_RETENTION, disarm=False, rng=None):
+    rng = rng or random
+    return {"kind": kind, "per_group": 0, "slot": slot, "gen": rng.getrandbits(4),
+            "group": rng.getrandbits(10), "seq": rng.getrandbits(16), "disarm": int(disarm)}
+
+
+def group_arm(group, disarm=False):
+    return {"kind": TIMER_GROUP, "per_group": 1, "slot": 0, "gen": 0, "group": group, "seq": 0,
+            "disarm": int(disarm)}
+
+
+# ==============================================================================
+# Bench
+# ==============================================================================
+
+class RetxBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = TimerModel()
+        self.cycle = 0
+        self.busy = [0]
+        self.holding = None
+        self.events = []
+        self.ghost_events = 0
+        self.schedule = {}
+        self.ready = lambda cycle: True
+        self.arms = lambda cycle: None
+        self.on_event = None
+
+    async def start(self, timeout=4096, retention=16384):
+        dut = self.dut
+        Clock(dut.i_clk, 2, unit="ns").start()
+        await FallingEdge(dut.i_clk)
+        await self.reset(timeout, retention, 4)
+
+    async def reset(self, timeout, retention, cycles):
+        """Hold reset for some cycles, from a falling edge to a falling edge."""
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_arm_valid.value = 0
+        dut.i_arm.value = 0
+        dut.i_timer_ready.value = 0
+        dut.i_timeout.value = timeout
+        dut.i_retention.value = retention
+        for _ in range(cycles):
+            await FallingEdge(dut.i_clk)
+
+            # Arms presented during reset are ignored
+            dut.i_arm_valid.value = 1
+            dut.i_arm.value = pack(ARM_FIELDS, slot_arm(self.rng.randrange(512), rng=self.rng))
+            await ReadOnly()
+            assert int(dut.o_init_done.value) == 0, "initialization done during reset"
+            assert int(dut.o_timer_valid.value) == 0, "timer event during reset"
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        dut.i_arm_valid.value = 0
+        self.model = TimerModel(timeout=timeout, retention=retention)
+        self.cycle = 0
+        self.busy = [0]
+        self.holding = None
+        self.schedule = {}
+
+    def configure(self, timeout, retention):
+        """Change the configuration. Arms in the next two cycles would race it."""
+        self.dut.i_timeout.value = timeout
+        self.dut.i_retention.value = retention
+        self.model.timeout = timeout
+        self.model.retention = retention
+
+    def slack(self, earliest):
+        start = min(max(earliest, 0), self.cycle)
+        return BUSY_COST * (self.busy[self.cycle] - self.busy[start]) + BUSY_COST
+
+    async def step(self):
+        """One cycle: drive an arm and ready, then check the output against the model."""
+        dut = self.dut
+        cycle = self.cycle
+        arm = self.schedule.pop(cycle, None) or self.arms(cycle)
+        ready = bool(self.ready(cycle))
+        dut.i_arm_valid.value = int(arm is not None)
+        dut.i_arm.value = pack(ARM_FIELDS, arm) if arm else self.rng.getrandbits(44)
+        dut.i_timer_ready.value = int(ready)
+        await ReadOnly()
+
+        valid = int(dut.o_timer_valid.value)
+        event = unpack(EVENT_FIELDS, int(dut.o_timer.value)) if valid else None
+        if self.holding is not None:
+            assert event == self.holding, f"cycle {cycle}: held event changed to {event}"
+        if arm is not None:
+            self.model.arm(cycle, arm)
+        if valid and self.holding is None:
+            error = self.model.fire(cycle, event, self.slack)
+            if error:
+                same = [(c, e) for c, e in self.events if e == event][-4:]
+                error += f", earlier identical events {same}"
+            assert error is None, error
+            self.ghost_events += self.model.matched == "ghost"
+            self.events.append((cycle, event))
+            if self.on_event:
+                self.on_event(cycle, event)
+        self.holding = event if valid and not ready else None
+        self.busy.append(self.busy[-1] + valid)
+
+        if cycle % 64 == 0:
+            overdue = self.model.overdue(cycle, self.slack)
+            assert not overdue, f"cycle {cycle}: deadlines never fired: {overdue[:3]}"
+
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self):
+        """Disarm re-arming deadlines, then run until every deadline has fired."""
+        self.arms = lambda cycle: None
+        self.ready = lambda cycle: True
+        for (per_group, address), deadline in list(self.model.entries.items()):
+            if deadline.kind == TIMER_RETRY:
+                self.schedule[self.cycle + 1 + len(self.schedule)] = slot_arm(address, disarm=True)
+        limit = self.cycle + 2 * GROUP_PERIOD + 4 * max(self.model.timeout, self.model.retention)
+        while (self.model.entries or self.schedule) and self.cycle < limit:
+            await self.step()
+        assert not self.model.entries, f"never fired: {list(self.model.entries.values())[:3]}"
+        await self.run(2 * GROUP_PERIOD)
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+@cocotb.test()
+async def test_deadline_windows(dut):
+    """Retention and group deadlines fire inside their windows, exactly once."""
+    bench = RetxBench(dut, SEED)
+    rng = bench.rng
+    await bench.start(timeout=2000, retention=rng.randint(1024, 3000))
+
+    def arms(cycle):
+        if rng.random() > 0.12:
+            return None
+        if rng.random() < 0.5:
+            return group_arm(rng.randrange(1024), disarm=rng.random() < 0.15)
+        return slot_arm(rng.randrange(512), disarm=rng.random() < 0.15, rng=rng)
+
+    bench.arms = arms
+    await bench.run(12000)
+    bench.configure(2000, 1024)
+    bench.arms = lambda cycle: None
+    await bench.run(4)
+    bench.arms = arms
+    await bench.run(8000)
+    await bench.drain()
+    fired_slots = sum(1 for _, event in bench.events if event["kind"] == TIMER_RETENTION)
+    fired_groups = sum(1 for _, event in bench.events if event["kind"] == TIMER_GROUP)
+    assert fired_slots > 300 and fired_groups > 300, f"{fired_slots} slot, {fired_groups} group"
+
+
+@cocotb.test()
+async def test_rearm_races(dut):
+    """Arms and disarms that meet the wheel's visit and fire of the same entry."""
+    bench = RetxBench(dut, SEED + 1)
+    rng = bench.rng
+    await bench.start(timeout=1024, retention=1024)
+    slots = rng.sample(range(512), 6)
+    groups = rng.sample(range(1024), 6)
+    races = 0
+
+    def pick():
+        if rng.random() < 0.5:
+            return group_arm(rng.choice(groups), disarm=rng.random() < 0.2)
+        return slot_arm(rng.choice(slots), disarm=rng.random() < 0.2, rng=rng)
+
+    def arms(cycle):
+        nonlocal races
+        # Hit entries near their firing time, when the visit may be under way
+        for deadline in list(bench.model.entries.values()):
+            earliest, latest = deadline.window()
+            if earliest <= cycle <= deadline.nominal and rng.random() < 0.02:
+                races += 1
+                if deadline.per_group:
+                    return group_arm(deadline.address, disarm=rng.random() < 0.3)
+                return slot_arm(deadline.address, disarm=rng.random() < 0.3, rng=rng)
+        return pick() if rng.random() < 0.05 else None
+
+    bench.arms = arms
+    for _ in range(6):
+        await bench.run(5000)
+        # A burst on one entry, every cycle
+        target = pick()
+        for offset in range(rng.randint(3, 16)):
+            burst = dict(target, disarm=int(rng.random() < 0.3))
+            bench.schedule[bench.cycle + offset] = burst
+    await bench.drain()
+    bench.dut._log.info("%d racing arms, %d events of replaced deadlines", races, bench.ghost_events)
+    assert races > 200, f"only {races} racing arms"
+    assert bench.ghost_events > 0, "no event of a replaced deadline was seen"
+
+
+@cocotb.test()
+async def test_held_event(dut):
+    """An event that is not taken is held, and the wheel waits on it."""
+    bench = RetxBench(dut, SEED + 2)
+    rng = bench.rng
+    await bench.start(timeout=2000, retention=1500)
+    slot = rng.randrange(500)
+    group = rng.randrange(1000)
+    for offset, arm in enumerate((slot_arm(slot, rng=rng), slot_arm(slot + 5, rng=rng),
+                                  group_arm(group), group_arm(group + 7))):
+        bench.schedule[10 + offset] = arm
+    release = 10 + 1500 + 1200
+    bench.ready = lambda cycle: cycle >= release
+    await bench.run(release)
+    assert int(dut.o_timer_valid.value) == 1, "no event held"
+    assert len(bench.events) == 1 and bench.events[0][0] < 10 + 1500 + 8
+    await bench.run(40)
+    assert len(bench.events) == 4, f"{len(bench.events)} events within 40 cycles of release"
+    assert all(cycle < release + 40 for cycle, _ in bench.events)
+
+    # Random backpressure with steady traffic
+    bench.ready = lambda cycle: rng.random() < 0.3
+
+    def arms(cycle):
+        if rng.random() > 0.15:
+            return None
+        if rng.random() < 0.5:
+            return group_arm(rng.randrange(1024), disarm=rng.random() < 0.1)
+        return slot_arm(rng.randrange(512), disarm=rng.random() < 0.1, rng=rng)
+
+    bench.arms = arms
+    await bench.run(15000)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_retry_and_abort(dut):
+    """Retry deadlines re-arm from the previous deadline, abort waits four timeouts."""
+    bench = RetxBench(dut, SEED + 3)
+    rng = bench.rng
+    timeout = 1100
+    await bench.start(timeout=timeout, retention=5000)
+    retry_slots = rng.sample(range(512), 8)
+    for index, slot in enumerate(retry_slots):
+        bench.schedule[5 + 3 * index] = slot_arm(slot, kind=TIMER_RETRY, rng=rng)
+    abort_slots = [s for s in rng.sample(range(512), 12) if s not in retry_slots][:4]
+    for index, slot in enumerate(abort_slots):
+        bench.schedule[7 + 3 * index] = slot_arm(slot, kind=TIMER_ABORT, rng=rng)
+
+    # Dense retention arms on other slots, with a free write cycle in every 40,
+    # so that a re-arm waits for the port
+    others = [s for s in range(512) if s not in retry_slots and s not in abort_slots]
+
+    def in_burst(cycle):
+        return 2000 <= cycle < 4500 and cycle % 40 >= 3
+
+    def arms(cycle):
+        if in_burst(cycle) or ((cycle // 700) % 2 and rng.random() < 0.9):
+            return slot_arm(rng.choice(others), rng=rng)
+        return None
+
+    # Hit a retry entry shortly after it fires, while its re-arm may wait
+    hits = 0
+    waiting_hits = 0
+
+    def hit_after_fire(cycle, event):
+        nonlocal hits, waiting_hits
+        slot = event["slot"]
+        if event["kind"] != TIMER_RETRY or slot not in retry_slots[:6]:
+            return
+        when = cycle + rng.randint(1, 6)
+        if when in bench.schedule:
+            return
+        if slot in retry_slots[:4]:
+            bench.schedule[when] = slot_arm(slot, kind=TIMER_RETRY, rng=rng)
+        elif in_burst(cycle):
+            bench.schedule[when] = slot_arm(slot, disarm=True, rng=rng)
+        else:
+            return
+        hits += 1
+        waiting_hits += in_burst(cycle)
+
+    bench.arms = arms
+    bench.on_event = hit_after_fire
+    await bench.run(5 * timeout + SLOT_PERIOD)
+    assert hits >= 8 and waiting_hits >= 4, f"{hits} hits after a retry event, {waiting_hits} in bursts"
+    counts = {slot: bench.model.entries[(False, slot)].fired for slot in retry_slots[6:]}
+    assert all(count >= 4 for count in counts.values()), f"retry events per slot {counts}"
+    aborts = [e for _, e in bench.events if e["kind"] == TIMER_ABORT]
+    assert len(aborts) == len(abort_slots), f"{len(aborts)} abort events"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_retry_under_unbroken_arms(dut):
+    """Retry deadlines stay inside their window while every cycle carries a slot arm."""
+    bench = RetxBench(dut, SEED + 7)
+    rng = bench.rng
+    timeout = 1100
+    await bench.start(timeout=timeout, retention=5000)
+    retry_slots = rng.sample(range(512), 8)
+    for index, slot in enumerate(retry_slots):
+        bench.schedule[5 + 3 * index] = slot_arm(slot, kind=TIMER_RETRY, rng=rng)
+    others = [s for s in range(512) if s not in retry_slots]
+
+    def arms(cycle):
+        if 1000 <= cycle < 4000:
+            return slot_arm(rng.choice(others), rng=rng)
+        return None
+
+    bench.arms = arms
+    await bench.run(5 * timeout + SLOT_PERIOD)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_saturated_delays(dut):
+    """Delays of 2^31 cycles or more never read as past deadlines."""
+    bench = RetxBench(dut, SEED + 4)
+    rng = bench.rng
+    await bench.start(timeout=0xFFFF_FFFF, retention=0xFFFF_FFFF)
+    kinds = (TIMER_RETRY, TIMER_ABORT, TIMER_RETENTION)
+    for index in range(30):
+        bench.schedule[3 + index] = slot_arm(rng.randrange(512), kind=kinds[index % 3], rng=rng)
+        bench.schedule[40 + index] = group_arm(rng.randrange(1024))
+    await bench.run(3 * GROUP_PERIOD)
+    assert not bench.events, "a saturated deadline fired"
+    for timeout in (0x4000_0000, 0x8000_0001):
+        bench.configure(timeout, 0x7FFF_FFFF)
+        await bench.run(3)
+        for index in range(20):
+            bench.schedule[bench.cycle + index] = slot_arm(rng.randrange(512), kind=TIMER_ABORT,
+                                                           rng=rng)
+        await bench.run(3 * GROUP_PERIOD)
+    assert not bench.events, "a saturated deadline fired"
+
+    # The wheels still work with ordinary delays
+    bench.configure(1024, 1024)
+    await bench.run(3)
+    bench.schedule[bench.cycle + 1] = slot_arm(rng.randrange(512), rng=rng)
+    bench.schedule[bench.cycle + 2] = group_arm(rng.randrange(1024))
+    await bench.run(3000)
+    assert len(bench.events) == 2
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset forgets every deadline, and an arm in the first cycle after it counts."""
+    bench = RetxBench(dut, SEED + 5)
+    rng = bench.rng
+    await bench.start(timeout=1500, retention=1024)
+
+    def arms(cycle):
+        if rng.random() > 0.3:
+            return None
+        if rng.random() < 0.5:
+            return group_arm(rng.randrange(1024))
+        return slot_arm(rng.randrange(512), rng=rng)
+
+    bench.arms = arms
+    bench.ready = lambda cycle: rng.random() < 0.5
+    await bench.run(1800)
+    assert bench.model.entries and bench.events
+    await bench.reset(1500, 1024, 2)
+    bench.arms = lambda cycle: None
+    bench.ready = lambda cycle: True
+    first = slot_arm(rng.randrange(512), rng=rng)
+    bench.schedule[0] = first
+    bench.schedule[1] = group_arm(rng.randrange(1024))
+    before = len(bench.events)
+    await bench.run(2)
+    assert int(dut.o_init_done.value) == 1, "initialization not done after reset"
+    await bench.run(3000)
+    assert len(bench.events) == before + 2, "events of deadlines armed before the reset"
+    assert not bench.model.entries
+
+
+@cocotb.test()
+async def test_arm_meets_visit(dut):
+    """Arms and disarms in every cycle around the visit that fires their entry."""
+    bench = RetxBench(dut, SEED + 6)
+    rng = bench.rng
+    retention = 1324
+    await bench.start(timeout=2000, retention=retention)
+
+    # The wheel's phase, found from one event on each wheel
+    bench.schedule[2] = slot_arm(0, rng=rng)
+    bench.schedule[3] = group_arm(0)
+    while len(bench.events) < 2:
+        await bench.step()
+    phase = {}
+    for cycle, event in bench.events:
+        per_group = event["kind"] == TIMER_GROUP
+        address = event["group"] if per_group else event["slot"]
+        period = GROUP_PERIOD if per_group else SLOT_PERIOD
+        phase[per_group] = (cycle - address) % period
+
+    # Each case places its entry's only visit inside the window in the middle
+    # of the window, then hits the entry at an offset from that visit
+    offsets = range(-8, 3)
+    cases = [(per_group, offset, disarm) for per_group in (False, True) for offset in offsets
+             for disarm in (False, True)]
+    start = bench.cycle + 10
+    predicted = []
+    fires = set()
+    for index, (per_group, offset, disarm) in enumerate(cases):
+        period = GROUP_PERIOD if per_group else SLOT_PERIOD
+        if index == len(cases) // 2:
+            start = bench.cycle + 15
+        while True:
+            start += 1
+            fire = start + retention - period - 2 + period // 2
+            free = start not in bench.schedule and fire + offset not in bench.schedule
+            if free and not fires & set(range(fire - 3, fire + 4)):
+                break
+        address = (fire - phase[per_group]) % period
+        assert all((p, a) != (per_group, address) for p, a, *_ in predicted), "address reused"
+        first = group_arm(address) if per_group else slot_arm(address, rng=rng)
+        second = group_arm(address, disarm) if per_group else slot_arm(address, disarm=disarm,
+                                                                      rng=rng)
+        bench.schedule[start] = first
+        bench.schedule[fire + offset] = second
+        fires.add(fire)
+        predicted.append((per_group, address, offset, fire, first))
+        start += 19
+    await bench.drain()
+
+    # An entry hit after its visit has fired at exactly the predicted cycle
+    seen = {(e["kind"] == TIMER_GROUP, e["group"] if e["kind"] == TIMER_GROUP else e["slot"], c)
+            for c, e in bench.events}
+    for per_group, address, offset, fire, first in predicted:
+        if offset >= 0:
+            assert (per_group, address, fire) in seen, (
+                f"entry {address} of the {'group' if per_group else 'slot'} wheel did not fire"
+                f" at cycle {fire}, the test's phase is wrong")

@@ -1,0 +1,2 @@
+inr_pkg.sv
+inr_csr.sv

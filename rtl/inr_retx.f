@@ -1,0 +1,5 @@
+inr_pkg.sv
+inr_retx_pkg.sv
+inr_ram_1r1w.sv
+inr_retx_wheel.sv
+inr_retx.sv

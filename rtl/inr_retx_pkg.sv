@@ -1,0 +1,45 @@
+// ==============================================================================
+// inr_retx_pkg.sv : timer wheel entries and arming constants
+// ==============================================================================
+
+package inr_retx_pkg;
+
+  import inr_pkg::*;
+
+  // ============================================================================
+  // Wheel timing
+  // ============================================================================
+
+  localparam int SLOT_PERIOD = SLOTS;
+  localparam int GROUP_PERIOD = GROUPS;
+
+  // Cycles from a visit's deadline compare to its event on o_timer
+  localparam int EVENT_LATENCY = 2;
+
+  // Each wheel compares deadlines against a clock running this far ahead of
+  // the arming clock, which arms every deadline one period plus the event
+  // latency early.
+  localparam int SLOT_LEAD = SLOT_PERIOD + EVENT_LATENCY;
+  localparam int GROUP_LEAD = GROUP_PERIOD + EVENT_LATENCY;
+
+  // Longest delay that the serial compare still places in the future
+  localparam time_t MAX_DELAY = {1'b0, {(TIME_W - 1) {1'b1}}};
+
+  // ============================================================================
+  // Wheel entries
+  // ============================================================================
+
+  typedef struct packed {
+    timer_kind_e kind;
+    time_t       deadline;
+    gen_t        gen;
+    group_t      group;
+    seq_t        seq;
+  } slot_entry_t;
+
+  typedef struct packed {
+    timer_kind_e kind;
+    time_t       deadline;
+  } group_entry_t;
+
+endpackage
