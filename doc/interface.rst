@@ -155,6 +155,11 @@ The operator is the group's operator                            HDR_OPERATOR
 The element count equals the operation's element count          COUNT_MISMATCH
 ==============================================================  ==============
 
+A framing error after the first beat (a beat other than the last that is not
+full, or TKEEP not contiguous on the last beat) is found after the header has
+been handled. The packet is counted and recorded as HDR_LENGTH, cut at that
+beat, and then treated as truncated.
+
 The element count of an operation is set by its first accepted
 contribution. Type, operator and count are checked only for CONTRIBUTION and
 RESULT.
@@ -162,7 +167,9 @@ RESULT.
 A packet whose payload ends before its element count is truncated. The
 ingress pads the operation up to its element count with beats marked as
 poisoned, so every word of the slot still reaches its expected merge count,
-and it raises a truncation event for the slot (section 4.7). A payload longer
+and it raises a truncation event for the slot (section 4.7). An element
+that arrived only in part counts as missing. Received lanes keep their values
+and missing lanes are +0. A payload longer
 than its element count is accepted, the excess bytes are ignored, and the
 OVERLENGTH counter is incremented once per packet. A header-only packet longer
 than 32 bytes is handled the same way.

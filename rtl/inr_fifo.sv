@@ -68,8 +68,11 @@ module inr_fifo #(
   // Assertions
   // ============================================================================
 
-  a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  // The bound is only checkable when DEPTH leaves spare count values
+  if (2 ** COUNT_W - 1 > DEPTH) begin : g_count_bound
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  end
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
       o_data

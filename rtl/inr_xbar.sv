@@ -1,0 +1,204 @@
+// ==============================================================================
+// inr_xbar.sv : 4x4 beat crossbar into the banks
+// ==============================================================================
+
+module inr_xbar
+  import inr_pkg::*;
+#(
+    parameter int PORT_QUEUES = BANKS,
+    parameter int QUEUE_DEPTH = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Ingress element streams
+    input  logic  [PORTS-1:0] i_beat_valid,
+    output logic  [PORTS-1:0] o_beat_ready,
+    input  beat_t [PORTS-1:0] i_beat,
+
+    // Bank streams
+    output logic  [BANKS-1:0] o_bank_valid,
+    input  logic  [BANKS-1:0] i_bank_ready,
+    output beat_t [BANKS-1:0] o_bank_beat
+);
+
+  localparam int PORT_W = $clog2(PORTS);
+  localparam int OUT_DEPTH = 2;
+
+  // One queue per port, or one per (port, bank) pair
+  if (PORT_QUEUES != 1 && PORT_QUEUES != BANKS) begin : g_queues_check
+    $error("inr_xbar: PORT_QUEUES must be 1 or BANKS");
+  end
+
+  // ============================================================================
+  // Port queues
+  // ============================================================================
+
+  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_push;
+  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_space;
+  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_valid;
+  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_pop;
+  beat_t [PORTS-1:0][PORT_QUEUES-1:0] queue_head;
+
+  // Requests and grants, indexed [bank][port]
+  logic  [BANKS-1:0][      PORTS-1:0] request;
+  logic  [BANKS-1:0][      PORTS-1:0] grant;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic [BANK_SEL_W-1:0] in_bank;
+
+    assign in_bank = bank_of(i_beat[port].meta.slot, i_beat[port].meta.beat);
+
+    // Ready ignores the beat and needs room in every queue of the port
+    assign o_beat_ready[port] = &queue_space[port];
+
+    for (genvar queue = 0; queue < PORT_QUEUES; queue++) begin : g_queue
+      assign queue_push[port][queue] = i_beat_valid[port] && o_beat_ready[port] &&
+          (PORT_QUEUES == 1 || in_bank == BANK_SEL_W'(queue));
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      inr_fifo #(
+          .DEPTH(QUEUE_DEPTH),
+          .T    (beat_t)
+      ) u_queue (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(queue_push[port][queue]),
+          .o_ready(queue_space[port][queue]),
+          .i_data (i_beat[port]),
+          .o_valid(queue_valid[port][queue]),
+          .i_ready(queue_pop[port][queue]),
+          .o_data (queue_head[port][queue]),
+          .o_count()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+
+    // Requests from the queue heads
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_request
+      if (PORT_QUEUES == 1) begin : g_shared
+        assign request[bank][port] = queue_valid[port][0] && bank_of(
+            queue_head[port][0].meta.slot, queue_head[port][0].meta.beat
+        ) == BANK_SEL_W'(bank);
+      end else begin : g_split
+        assign request[bank][port] = queue_valid[port][bank];
+      end
+    end
+
+    // Pops from the grants
+    for (genvar queue = 0; queue < PORT_QUEUES; queue++) begin : g_pop
+      if (PORT_QUEUES == 1) begin : g_shared
+        always_comb begin
+          queue_pop[port][queue] = 1'b0;
+          for (int bank = 0; bank < BANKS; bank++) begin
+            queue_pop[port][queue] = queue_pop[port][queue] | grant[bank][port];
+          end
+        end
+      end else begin : g_split
+        assign queue_pop[port][queue] = grant[queue][port];
+      end
+    end
+  end
+
+  // ============================================================================
+  // Bank arbitration
+  // ============================================================================
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic  [PORT_W-1:0] priority_r;
+    logic  [PORT_W-1:0] winner;
+    logic               any;
+    logic               out_space;
+    beat_t              selected;
+
+    // Round robin from the port after the last winner
+    always_comb begin
+      winner = '0;
+      any    = 1'b0;
+      for (int offset = PORTS - 1; offset >= 0; offset--) begin
+        if (request[bank][PORT_W'(priority_r+PORT_W'(offset))]) begin
+          winner = PORT_W'(priority_r + PORT_W'(offset));
+          any    = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      grant[bank] = '0;
+      if (any && out_space) grant[bank][winner] = 1'b1;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) priority_r <= '0;
+      else if (any && out_space) priority_r <= winner + 1'b1;
+    end
+
+    assign selected = queue_head[winner][bank%PORT_QUEUES];
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    inr_fifo #(
+        .DEPTH(OUT_DEPTH),
+        .T    (beat_t)
+    ) u_out (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(any && out_space),
+        .o_ready(out_space),
+        .i_data (selected),
+        .o_valid(o_bank_valid[bank]),
+        .i_ready(i_bank_ready[bank]),
+        .o_data (o_bank_beat[bank]),
+        .o_count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+`ifndef SYNTHESIS
+    a_bank_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_valid[bank] |-> bank_of(
+        o_bank_beat[bank].meta.slot, o_bank_beat[bank].meta.beat
+    ) == BANK_SEL_W'(bank));
+
+    a_bank_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_bank_valid[bank] && !i_bank_ready[bank] |=>
+        o_bank_valid[bank] && $stable(
+        o_bank_beat[bank]
+    ));
+`endif
+  end
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_check
+    // A shared queue has one head, granted by one bank at most
+    if (PORT_QUEUES == 1) begin : g_shared
+      logic [BANKS-1:0] grants;
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_column
+        assign grants[bank] = grant[bank][port];
+      end
+
+      a_one_grant_per_port :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grants));
+    end
+
+    a_input_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_beat_valid[port] && !o_beat_ready[port] |=> i_beat_valid[port] && $stable(
+        i_beat[port]
+    ));
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_grant_check
+    a_one_grant_per_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[bank]));
+
+    a_grant_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[bank] & ~request[bank]) == '0);
+  end
+`endif
+
+endmodule
