@@ -1,0 +1,459 @@
+# ==============================================================================
+# test_alu.py : ALU merge tests against softfloat and Python integers
+# ==============================================================================
+
+import os
+import random
+from collections import Counter
+from dataclasses import dataclass
+
+import cocotb
+
+import alu_model as model
+from alu_model import LANES, OP_MAX, OP_MIN, OP_SUM
+from pipe_bench import RESET, PipeBench
+
+LATENCY = 5
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+RANDOM_OPERATIONS = 24000
+
+POSITIVE_INF = 0x7F80_0000
+NEGATIVE_INF = 0xFF80_0000
+LARGEST = 0x7F7F_FFFF
+ONE = 0x3F80_0000
+QUIET = 0x7FC0_0000
+SIGNALLING = 0x7FA0_0000
+
+
+def fp32(sign, exponent, fraction):
+    return (sign << 31) | (exponent << 23) | fraction
+
+
+def effective_exponent(word):
+    return max((word >> 23) & 0xFF, 1)
+
+
+def is_finite(word):
+    return (word >> 23) & 0xFF != 0xFF
+
+
+# ==============================================================================
+# Driver and scoreboard
+# ==============================================================================
+
+@dataclass
+class Operation:
+    op: int
+    is_int: bool
+    store: bool
+    acc: list
+    data: list
+
+
+class AluBench(PipeBench):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed, LATENCY)
+
+    def idle_all(self):
+        dut = self.dut
+        dut.i_narrow_valid.value = 0
+        dut.i_narrow_dtype.value = model.DT_FP32
+        dut.i_narrow_data.value = 0
+        self.drive_idle(valid=0)
+
+    def drive_idle(self, valid):
+        dut = self.dut
+        dut.i_valid.value = valid
+        dut.i_op.value = self.rng.choice((OP_SUM, OP_MIN, OP_MAX))
+        dut.i_int.value = self.rng.getrandbits(1)
+        dut.i_store.value = self.rng.getrandbits(1)
+        dut.i_acc.value = self.rng.getrandbits(32 * LANES)
+        dut.i_data.value = self.rng.getrandbits(32 * LANES)
+
+    def drive(self, operation):
+        dut = self.dut
+        dut.i_valid.value = 1
+        dut.i_op.value = operation.op
+        dut.i_int.value = int(operation.is_int)
+        dut.i_store.value = int(operation.store)
+        dut.i_acc.value = model.pack_lanes(operation.acc)
+        dut.i_data.value = model.pack_lanes(operation.data)
+        results, flags = model.merge(operation.op, operation.is_int, operation.store, operation.acc, operation.data)
+        return operation, results, flags
+
+    def output_valid(self):
+        return int(self.dut.o_valid.value)
+
+    def compare(self, step_index, expected):
+        dut = self.dut
+        operation, results, flags = expected
+        got_results = model.unpack_lanes(dut.o_result.value.to_unsigned())
+        got_flags = dut.o_flags.value.to_unsigned()
+        errors = []
+        for lane in range(LANES):
+            if got_results[lane] != results[lane]:
+                errors.append(
+                    f"step {step_index} lane {lane}: op {operation.op} int {operation.is_int} "
+                    f"store {operation.store} acc {operation.acc[lane]:08x} "
+                    f"data {operation.data[lane]:08x}: result {got_results[lane]:08x}, "
+                    f"expected {results[lane]:08x}"
+                )
+        if got_flags != flags:
+            errors.append(
+                f"step {step_index}: op {operation.op} int {operation.is_int} "
+                f"store {operation.store}: flags {got_flags:04b}, expected {flags:04b}"
+            )
+        return errors
+
+
+def single_lane_steps(cases, op, is_int):
+    """One case per beat, rotating through the lanes, the other lanes holding
+    the operator's identity. Every case also runs with its operands swapped."""
+    filler = model.identity(op, is_int)
+    steps = []
+    for index, (a, b) in enumerate(cases + [(b, a) for a, b in cases]):
+        lane = index % LANES
+        acc = [filler] * LANES
+        data = [filler] * LANES
+        acc[lane] = a
+        data[lane] = b
+        steps.append(Operation(op, is_int, False, acc, data))
+    return steps
+
+
+def packed_steps(cases, op, is_int):
+    """The same cases 32 to a beat, at full rate."""
+    steps = []
+    for start in range(0, len(cases), LANES):
+        chunk = (cases[start:start + LANES] * LANES)[:LANES]
+        steps.append(Operation(op, is_int, False, [a for a, _ in chunk], [b for _, b in chunk]))
+    return steps
+
+
+# ==============================================================================
+# Directed cases
+# ==============================================================================
+
+def fp_sum_cases():
+    cases = [
+        # signed zeros and exact cancellation
+        (0x0000_0000, 0x0000_0000),
+        (0x8000_0000, 0x8000_0000),
+        (0x0000_0000, 0x8000_0000),
+        (ONE, 0xBF80_0000),
+        (0x0000_0001, 0x8000_0001),
+        (LARGEST, 0xFF7F_FFFF),
+        (0x8000_0000, ONE),
+        (0x8000_0000, 0x8000_0001),
+        # subnormal in and out
+        (0x0000_0001, 0x0000_0001),
+        (0x007F_FFFF, 0x0000_0001),
+        (0x0040_0000, 0x0040_0000),
+        (0x0080_0000, 0x8000_0001),
+        (0x0080_0001, 0x8080_0000),
+        (0x0080_0000, 0x807F_FFFF),
+        (0x00FF_FFFF, 0x8080_0000),
+        (0x0123_4567, 0x8123_4566),
+        (ONE, 0x0000_0001),
+        (0x8080_0000, 0x0000_0003),
+        # round to nearest even
+        (ONE, 0x3380_0000),
+        (0x3F80_0001, 0x3380_0000),
+        (ONE, 0x3380_0001),
+        (ONE, 0xB300_0000),
+        (ONE, 0xB380_0000),
+        (0x3F80_0003, 0x3380_0000),
+        (0x4B00_0000, 0x3F00_0000),
+        (0x4B00_0001, 0x3F00_0000),
+        # carry into the exponent
+        (0x3FFF_FFFF, 0x3380_0000),
+        (0x3FC0_0000, 0x3FC0_0000),
+        (0x3FFF_FFFF, 0x3FFF_FFFF),
+        (0x007F_FFFF, 0x007F_FFFF),
+        (0x4B7F_FFFF, 0x3F80_0000),
+        # overflow to infinity and just short of it
+        (LARGEST, LARGEST),
+        (LARGEST, 0x7380_0000),
+        (LARGEST, 0x7300_0000),
+        (LARGEST, 0x72FF_FFFF),
+        (0xFF7F_FFFF, 0xFF7F_FFFF),
+        (0x7F00_0000, 0x7F00_0000),
+        (0x7F7F_FFFE, 0x7300_0000),
+        # massive cancellation
+        (0x3F80_0001, 0xBF80_0000),
+        (0x4B00_0001, 0xCB00_0000),
+        (0x3FFF_FFFF, 0xBFFF_FFFE),
+        (0x4000_0000, 0xBFFF_FFFF),
+        (0x0100_0000, 0x80FF_FFFF),
+        # infinities
+        (POSITIVE_INF, NEGATIVE_INF),
+        (POSITIVE_INF, POSITIVE_INF),
+        (NEGATIVE_INF, NEGATIVE_INF),
+        (POSITIVE_INF, ONE),
+        (0xBF80_0000, NEGATIVE_INF),
+        (POSITIVE_INF, LARGEST),
+        (NEGATIVE_INF, 0x8000_0000),
+        # NaNs
+        (QUIET, ONE),
+        (0xFFC0_0000, 0x0000_0000),
+        (0x7FC1_2345, POSITIVE_INF),
+        (SIGNALLING, ONE),
+        (0x7F80_0001, NEGATIVE_INF),
+        (0xFF80_0001, 0x8000_0000),
+        (SIGNALLING, QUIET),
+        (QUIET, QUIET),
+        (SIGNALLING, 0x0000_0001),
+    ]
+
+    # Every alignment distance, both signs, random fractions
+    rng = random.Random(SEED)
+    for distance in range(0, 36):
+        for signs in ((0, 0), (0, 1)):
+            a = fp32(signs[0], 150, rng.getrandbits(23))
+            b = fp32(signs[1], 150 - distance, rng.getrandbits(23))
+            cases.append((a, b))
+    return cases
+
+
+def fp_min_max_cases():
+    return [
+        (0x8000_0000, 0x0000_0000),
+        (0x0000_0000, 0x8000_0000),
+        (0x8000_0000, 0x8000_0000),
+        (0x0000_0000, 0x0000_0000),
+        (ONE, 0x4000_0000),
+        (0xBF80_0000, 0xC000_0000),
+        (0xBF80_0000, ONE),
+        (0xBF80_0001, 0xBF80_0000),
+        (0x3F80_0001, ONE),
+        (0x4120_0000, 0x4120_0000),
+        (0x0000_0001, 0x8000_0001),
+        (0x8000_0001, 0x8000_0002),
+        (0x0000_0001, 0x0000_0000),
+        (0x8000_0001, 0x8000_0000),
+        (POSITIVE_INF, NEGATIVE_INF),
+        (POSITIVE_INF, LARGEST),
+        (NEGATIVE_INF, 0xFF7F_FFFF),
+        (QUIET, ONE),
+        (ONE, QUIET),
+        (SIGNALLING, ONE),
+        (ONE, 0xFF80_0001),
+        (QUIET, SIGNALLING),
+        (0xFFC0_0000, NEGATIVE_INF),
+        (QUIET, QUIET),
+    ]
+
+
+def int_cases():
+    return [
+        (0x7FFF_FFFF, 0x0000_0001),
+        (0x8000_0000, 0xFFFF_FFFF),
+        (0xFFFF_FFFF, 0x0000_0001),
+        (0x8000_0000, 0x8000_0000),
+        (0x7FFF_FFFF, 0x7FFF_FFFF),
+        (0x7FFF_FFFF, 0x8000_0000),
+        (0xFFFF_FFFF, 0x0000_0000),
+        (0x0000_0005, 0x0000_0005),
+        (0xFFFF_FFFB, 0x0000_0005),
+        (0x8000_0001, 0x8000_0000),
+        (0x7F80_0001, 0x7FA0_0000),
+        (0xFFC0_0000, 0x0000_0001),
+    ]
+
+
+# ==============================================================================
+# Random stimulus
+# ==============================================================================
+
+SPECIALS = [0, 0x8000_0000, POSITIVE_INF, NEGATIVE_INF, QUIET, SIGNALLING, 0xFFC0_0001, LARGEST, 1]
+
+
+def random_fp_pair(rng):
+    style = rng.choices(
+        ("spread", "cancel", "tiny", "huge", "special", "equal", "raw"),
+        weights=(50, 14, 10, 8, 4, 4, 10),
+    )[0]
+    if style == "spread":
+        a_exponent = rng.randint(0, 254)
+        b_exponent = min(max(a_exponent + rng.randint(-40, 40), 0), 254)
+        a = fp32(rng.getrandbits(1), a_exponent, rng.getrandbits(23))
+        b = fp32(rng.getrandbits(1), b_exponent, rng.getrandbits(23))
+    elif style == "cancel":
+        a_exponent = rng.randint(1, 254)
+        b_exponent = a_exponent - rng.choice((0, 0, 1))
+        fraction = rng.getrandbits(23)
+        noise = rng.getrandbits(rng.randint(0, 23))
+        a = fp32(rng.getrandbits(1), a_exponent, fraction)
+        b = fp32(a >> 31 ^ 1, b_exponent, fraction ^ noise)
+    elif style == "tiny":
+        a = fp32(rng.getrandbits(1), rng.randint(0, 3), rng.getrandbits(23))
+        b = fp32(rng.getrandbits(1), rng.randint(0, 3), rng.getrandbits(23))
+    elif style == "huge":
+        sign = rng.getrandbits(1)
+        a = fp32(sign, rng.randint(250, 254), rng.getrandbits(23))
+        b = fp32(sign ^ (rng.random() < 0.2), rng.randint(250, 254), rng.getrandbits(23))
+    elif style == "special":
+        a = rng.choice(SPECIALS)
+        b = rng.choice(SPECIALS) if rng.random() < 0.5 else rng.getrandbits(32)
+    elif style == "equal":
+        a = rng.getrandbits(32)
+        b = a if rng.random() < 0.5 else a ^ 0x8000_0000
+    else:
+        a = rng.getrandbits(32)
+        b = rng.getrandbits(32)
+    return (a, b) if rng.random() < 0.5 else (b, a)
+
+
+def random_int_pair(rng):
+    extremes = (0, 1, 0xFFFF_FFFF, 0x7FFF_FFFF, 0x8000_0000, 0x8000_0001, 0x7FFF_FFFE)
+    a = rng.choice(extremes) if rng.random() < 0.2 else rng.getrandbits(32)
+    b = rng.choice(extremes) if rng.random() < 0.2 else rng.getrandbits(32)
+    return a, b
+
+
+def random_operation(rng):
+    op = rng.choice((OP_SUM, OP_MIN, OP_MAX))
+    is_int = rng.random() < 0.25
+    store = rng.random() < 0.08
+    pairs = [random_int_pair(rng) if is_int else random_fp_pair(rng) for _ in range(LANES)]
+    return Operation(op, is_int, store, [a for a, _ in pairs], [b for _, b in pairs])
+
+
+def sum_coverage(operations):
+    """Alignment distances and outcomes of the FP32 sums, from the reference."""
+    coverage = Counter()
+    for operation in operations:
+        if operation.store or operation.is_int or operation.op != OP_SUM:
+            continue
+        for a, b in zip(operation.acc, operation.data):
+            if not (is_finite(a) and is_finite(b)):
+                coverage["special"] += 1
+                continue
+            distance = abs(effective_exponent(a) - effective_exponent(b))
+            coverage[f"shift {min(distance, 32)}"] += 1
+            result, flags = model.fp32_sum(a, b)
+            exponent = (result >> 23) & 0xFF
+            if flags & model.FLAG_OVERFLOW:
+                coverage["overflow"] += 1
+            if flags & model.FLAG_INEXACT:
+                coverage["inexact"] += 1
+            if exponent == 0 and result & 0x7F_FFFF:
+                coverage["subnormal result"] += 1
+            if result & 0x7FFF_FFFF == 0 and (a | b) & 0x7FFF_FFFF:
+                coverage["cancelled to zero"] += 1
+            if exponent and exponent + 10 < max(effective_exponent(a), effective_exponent(b)):
+                coverage["deep cancellation"] += 1
+    return coverage
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+@cocotb.test()
+async def test_fp_sum_directed(dut):
+    """FP32 sum corners, one lane at a time and then 32 to a beat."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    cases = fp_sum_cases()
+    await bench.run(single_lane_steps(cases, OP_SUM, False))
+    await bench.run(packed_steps(cases, OP_SUM, False))
+    bench.finish(2 * len(cases))
+
+
+@cocotb.test()
+async def test_fp_min_max_directed(dut):
+    """FP32 min and max with NaNs, signed zeros, infinities and subnormals."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    cases = fp_min_max_cases()
+    for op in (OP_MIN, OP_MAX):
+        await bench.run(single_lane_steps(cases, op, False))
+        await bench.run(packed_steps(cases, op, False))
+    bench.finish(4 * len(cases))
+
+
+@cocotb.test()
+async def test_int_directed(dut):
+    """INT32 wraparound, extremes and signed order, with no flags."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    cases = int_cases()
+    for op in (OP_SUM, OP_MIN, OP_MAX):
+        await bench.run(single_lane_steps(cases, op, True))
+    bench.finish(3 * 2 * len(cases))
+
+
+@cocotb.test()
+async def test_store(dut):
+    """A store returns its data bit for bit, NaNs included, with no flags."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    rng = bench.rng
+    steps = []
+    for index in range(200):
+        data = [rng.choice(SPECIALS) if rng.random() < 0.3 else rng.getrandbits(32) for _ in range(LANES)]
+        acc = [rng.choice(SPECIALS) for _ in range(LANES)]
+        steps.append(Operation(rng.choice((OP_SUM, OP_MIN, OP_MAX)), bool(index & 1), True, acc, data))
+    await bench.run(steps)
+    bench.finish(len(steps))
+
+
+@cocotb.test()
+async def test_identity(dut):
+    """The identity of each operator and type leaves the data unchanged."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    rng = bench.rng
+    steps = []
+    for op in (OP_SUM, OP_MIN, OP_MAX):
+        for is_int in (False, True):
+            for _ in range(20):
+                data = [rng.getrandbits(32) for _ in range(LANES)]
+                if not is_int:
+                    data = [QUIET if model.is_nan(word) else word for word in data]
+                steps.append(Operation(op, is_int, False, [model.identity(op, is_int)] * LANES, data))
+    for step in steps:
+        results, _ = model.merge(step.op, step.is_int, False, step.acc, step.data)
+        assert results == step.data, "identity table disagrees with the reference"
+    await bench.run(steps)
+    bench.finish(len(steps))
+
+
+@cocotb.test()
+async def test_random_full_rate(dut):
+    """Random operator, type and store mix on every cycle."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    operations = [random_operation(bench.rng) for _ in range(RANDOM_OPERATIONS)]
+
+    coverage = sum_coverage(operations)
+    dut._log.info("FP32 sum coverage: %s", dict(sorted(coverage.items())))
+    for distance in range(33):
+        assert coverage[f"shift {distance}"] >= 50, f"alignment distance {distance} hit {coverage[f'shift {distance}']} times"
+    for outcome in ("overflow", "inexact", "subnormal result", "cancelled to zero", "deep cancellation", "special"):
+        assert coverage[outcome] >= 50, f"{outcome} hit {coverage[outcome]} times"
+
+    await bench.run(operations)
+    bench.finish(RANDOM_OPERATIONS)
+
+
+@cocotb.test()
+async def test_valid_and_reset(dut):
+    """o_valid follows i_valid by exactly the latency, with idle cycles and
+    resets in mid-traffic, and an operation on the first cycle after each."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    rng = bench.rng
+    steps = []
+    for _ in range(3000):
+        roll = rng.random()
+        if roll < 0.01:
+            steps += [RESET] * rng.randint(1, 3)
+            steps.append(random_operation(rng))
+        elif roll < 0.45:
+            steps.append(None)
+        else:
+            steps.append(random_operation(rng))
+    await bench.run(steps)
+    bench.finish(1000)

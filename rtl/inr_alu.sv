@@ -1,0 +1,105 @@
+// ==============================================================================
+// inr_alu.sv : 32-lane accumulation ALU beside a bank
+// ==============================================================================
+
+module inr_alu
+  import inr_pkg::*;
+#(
+    parameter int NUM_LANES = LANES
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_valid,
+    input  op_e                                i_op,
+    input  logic                               i_int,
+    input  logic                               i_store,
+    input  logic   [NUM_LANES-1:0][LANE_W-1:0] i_acc,
+    input  logic   [NUM_LANES-1:0][LANE_W-1:0] i_data,
+    output logic                               o_valid,
+    output logic   [NUM_LANES-1:0][LANE_W-1:0] o_result,
+    output flags_t                             o_flags
+);
+
+  // The lanes are built for a five-stage adder
+  if (ALU_LATENCY != 5) begin : g_latency_check
+    $error("inr_alu is built for ALU_LATENCY = 5");
+  end
+
+  // ============================================================================
+  // Valid pipeline
+  // ============================================================================
+
+  logic [ALU_LATENCY-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[ALU_LATENCY-2:0], i_valid};
+  end
+
+  assign o_valid = valid_r[ALU_LATENCY-1];
+
+  // ============================================================================
+  // Lanes
+  // ============================================================================
+
+  flags_t [NUM_LANES-1:0] lane_flags;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    inr_alu_lane u_lane (
+        .i_clk   (i_clk),
+        .i_op    (i_op),
+        .i_int   (i_int),
+        .i_store (i_store),
+        .i_acc   (i_acc[lane]),
+        .i_data  (i_data[lane]),
+        .o_result(o_result[lane]),
+        .o_flags (lane_flags[lane])
+    );
+  end
+
+  // ============================================================================
+  // Flags
+  // ============================================================================
+
+  flags_t flags_any;
+  flags_t flags_r;
+
+  always_comb begin
+    flags_any = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      flags_any = flags_any | lane_flags[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flags_r <= flags_any;
+  end
+
+  assign o_flags = flags_r;
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> i_op inside {OP_SUM, OP_MIN, OP_MAX});
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+
+  // Every accepted operation leaves exactly ALU_LATENCY cycles later
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##ALU_LATENCY o_valid);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##ALU_LATENCY !o_valid);
+
+  // Merges never narrow, and a store raises nothing
+  assert property (@(posedge i_clk) !o_flags.saturated);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_store |-> ##ALU_LATENCY o_flags == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_int |-> ##ALU_LATENCY o_flags == '0);
+`endif
+
+endmodule
