@@ -1,0 +1,8 @@
+# ==============================================================================
+# bench.py : event pipeline testbench build settings
+# ==============================================================================
+
+TOPLEVEL = "inr_pipe_tb"
+FILELISTS = ["inr_pipe.f"]
+EXTRA_SOURCES = ["inr_pipe_tb.sv"]
+TEST_MODULES = ["test_pipe"]

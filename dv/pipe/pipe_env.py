@@ -1,0 +1,598 @@
+# ==============================================================================
+# pipe_env.py : drivers, egress and ingress models and scoreboard
+# ==============================================================================
+
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import pipe_fields as f
+import pipe_model as m
+
+PORTS = 4
+BANKS = 4
+FLIGHT = 6
+
+
+def slice_of(port):
+    """Ingress of a switch port."""
+    return port // 16
+
+
+class PipeBench:
+    """Drives the three pipeline units cycle by cycle.
+
+    Inputs are set after a falling edge. At ReadOnly of the same time step
+    the handshakes that the next rising edge will take are visible, so each
+    grant is fed to the model in pipeline order and each output is checked
+    in the cycle it is presented.
+    """
+
+    def __init__(self, dut, seed, drain="fast"):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.drain = drain
+        self.cycle = 0
+        self.errors = []
+        self.running = False
+        self.driven = {}
+        self.reset_left = 0
+        self.after_reset = None
+        self.in_reset = False
+        self.was_in_reset = False
+        self.dut_counts = Counter()
+        self.clear()
+
+        # Hooks and logs
+        self.done_policy = self.default_done
+        self.deliver_delay = (2, 12)
+        self.trunc_next = {}
+        self.decisions = []
+        self.sends = []
+        self.ctrl_log = []
+        self.faults = []
+        self.responses = []
+        self.returns = []
+
+    def clear(self):
+        """Tables, queues and expected outputs, as after a reset."""
+        self.model = m.PipeModel(self.ctrl_room)
+        self.model_counts = Counter(self.dut_counts)
+
+        # Driver queues
+        self.hdr_queue = [deque() for _ in range(PORTS)]
+        self.trunc_queue = [deque() for _ in range(PORTS)]
+        self.done_queue = deque()
+        self.timer_queue = deque()
+        self.cmd_queue = deque()
+        self.poison_due = []
+        self.delivery_due = [deque() for _ in range(PORTS)]
+        self.done_due = []
+        self.ctrl_level = 0
+
+        # Expected outputs
+        self.expect_dec = [deque() for _ in range(PORTS)]
+        self.expect_send = deque()
+        self.expect_ctrl = deque()
+        self.expect_arm = deque()
+        self.expect_fault = deque()
+        self.expect_rsp = deque()
+
+        # Slot return bookkeeping
+        self.released_count = [0] * PORTS
+        self.delivered_count = [0] * PORTS
+        self.detach_snapshot = {}
+        self.disarm_pending = {}
+        self.merged = set()
+        self.retention_armed = {}
+        self.group_armed = {}
+        self.trunc_next = {}
+        self.last_hdr_port = PORTS - 1
+
+    # ==========================================================================
+    # Setup
+    # ==========================================================================
+
+    async def start(self, reset_cycles=4):
+        dut = self.dut
+        Clock(dut.i_clk, 2, unit="ns").start()
+        self.idle_inputs()
+        dut.i_rst_n.value = 0
+        for _ in range(reset_cycles):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        await self.wait_init()
+        self.running = True
+        cocotb.start_soon(self.run())
+
+    async def reset(self, cycles, then=None):
+        """Reset in mid-traffic. Everything in flight is lost. then() queues
+        stimulus that is presented from the first cycle after reset."""
+        self.after_reset = then
+        self.reset_left = cycles
+        await self.until(lambda: self.reset_left == 0)
+
+    async def wait_init(self):
+        dut = self.dut
+        for _ in range(3000):
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_ctx_init_done.value) and int(dut.o_slot_init_done.value) \
+                    and int(dut.o_track_init_done.value):
+                return
+        raise AssertionError("initialization sweep did not finish")
+
+    def idle_inputs(self):
+        dut = self.dut
+        self.driven = {}
+        dut.i_hdr_valid.value = 0
+        dut.i_hdr.value = 0
+        dut.i_delivered.value = 0
+        dut.i_trunc_valid.value = 0
+        dut.i_trunc.value = 0
+        dut.i_poison_valid.value = 0
+        dut.i_poison.value = 0
+        dut.i_ctrl_free.value = m.CTRL_QUEUE_DEPTH - self.ctrl_level
+        dut.i_done_valid.value = 0
+        dut.i_done.value = 0
+        dut.i_timer_valid.value = 0
+        dut.i_timer.value = 0
+        dut.i_cmd_valid.value = 0
+        dut.i_cmd.value = 0
+        dut.i_retries.value = 3
+
+    # ==========================================================================
+    # Cycle loop
+    # ==========================================================================
+
+    async def run(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.observe()
+
+    def put(self, name, value):
+        """Write an input only when it changes, to keep the loop fast."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, name).value = value
+
+    def drive(self):
+        if self.reset_left:
+            self.reset_left -= 1
+            self.in_reset = True
+            self.clear()
+            self.idle_inputs()
+            self.dut.i_rst_n.value = 0
+            self.driven["i_rst_n"] = 0
+            if self.reset_left == 0 and self.after_reset is not None:
+                self.after_reset()
+            return
+        self.in_reset = False
+        self.put("i_rst_n", 1)
+
+        heads = tuple(id(queue[0]) if queue else None for queue in self.hdr_queue)
+        if heads != self.driven.get("hdr_heads"):
+            self.driven["hdr_heads"] = heads
+            self.put("i_hdr_valid", sum(1 << port for port in range(PORTS)
+                                        if self.hdr_queue[port]))
+            self.put("i_hdr", f.pack_array(f.HDR, [queue[0] if queue else {}
+                                                   for queue in self.hdr_queue]))
+
+        heads = tuple(id(queue[0]) if queue else None for queue in self.trunc_queue)
+        if heads != self.driven.get("trunc_heads"):
+            self.driven["trunc_heads"] = heads
+            self.put("i_trunc_valid", sum(1 << port for port in range(PORTS)
+                                          if self.trunc_queue[port]))
+            self.put("i_trunc", f.pack_array(f.SLOT_EVT, [queue[0] if queue else {}
+                                                          for queue in self.trunc_queue]))
+
+        valid = 0
+        if self.poison_due:
+            events = [{} for _ in range(BANKS)]
+            for item in [item for item in self.poison_due if item[0] <= self.cycle]:
+                _, bank, event = item
+                if not (valid >> bank) & 1:
+                    valid |= 1 << bank
+                    events[bank] = event
+                    self.poison_due.remove(item)
+            if valid:
+                self.put("i_poison", f.pack_array(f.SLOT_EVT, events))
+        self.put("i_poison_valid", valid)
+
+        pulses = 0
+        for port in range(PORTS):
+            if self.delivery_due[port] and self.delivery_due[port][0] <= self.cycle:
+                self.delivery_due[port].popleft()
+                pulses |= 1 << port
+                self.delivered_count[port] += 1
+        self.put("i_delivered", pulses)
+
+        if self.done_due:
+            for item in sorted([item for item in self.done_due if item[0] <= self.cycle],
+                               key=lambda item: item[0]):
+                self.done_due.remove(item)
+                self.done_queue.append(item[1])
+        for name, queue, layout in (("done", self.done_queue, f.SEND_DONE),
+                                    ("timer", self.timer_queue, f.TIMER_EVT),
+                                    ("cmd", self.cmd_queue, f.CMD)):
+            head = id(queue[0]) if queue else None
+            if head != self.driven.get(name + "_head"):
+                self.driven[name + "_head"] = head
+                self.put(f"i_{name}_valid", int(bool(queue)))
+                self.put(f"i_{name}", layout.pack(**queue[0]) if queue else 0)
+
+        # The egress drains, then reports its room registered
+        if self.drain == "fast" and self.ctrl_level:
+            self.ctrl_level -= 1
+        self.put("i_ctrl_free", m.CTRL_QUEUE_DEPTH - self.ctrl_level)
+
+    def error(self, message):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+        self.dut._log.error(f"cycle {self.cycle}: {message}")
+
+    # ==========================================================================
+    # Grants, fed to the model in pipeline order
+    # ==========================================================================
+
+    def observe(self):
+        dut = self.dut
+        value = lambda signal: signal.value.to_unsigned()
+
+        # Nothing leaves the units in reset, and nothing enters during the sweep
+        if self.in_reset:
+            if self.was_in_reset:
+                for name in ("o_dec_valid", "o_send_valid", "o_ctrl_valid", "o_arm_valid",
+                             "o_fault_valid", "o_cmd_rsp_valid", "o_free_valid", "o_count",
+                             "o_hdr_ready", "o_done_ready", "o_timer_ready", "o_cmd_ready",
+                             "o_trunc_ready", "o_owned_evt_valid"):
+                    if "x" in str(getattr(dut, name).value).lower() \
+                            or int(str(getattr(dut, name).value), 2):
+                        self.error(f"{name} active in reset")
+            self.was_in_reset = True
+            return
+        self.was_in_reset = False
+        init_done = int(dut.o_ctx_init_done.value)
+
+        driven = self.driven
+        release = int(dut.o_release_grant.value)
+        done_valid = driven.get("i_done_valid", 0)
+        done = done_valid and int(dut.o_done_ready.value)
+        owned_valid = int(dut.o_owned_evt_valid.value)
+        owned = owned_valid and int(dut.o_owned_evt_ready.value)
+        timer_valid = driven.get("i_timer_valid", 0)
+        timer = timer_valid and int(dut.o_timer_ready.value)
+        cmd_valid = driven.get("i_cmd_valid", 0)
+        cmd = cmd_valid and int(dut.o_cmd_ready.value)
+        hdr_valid = driven.get("i_hdr_valid", 0)
+        hdr_ready = value(dut.o_hdr_ready) if hdr_valid else 0
+        grants = release + done + owned + timer + cmd + bin(hdr_ready).count("1")
+        if grants > 1:
+            self.error("more than one grant")
+
+        # Fixed priority. Retry and abort timers may wait for room.
+        timer_due = timer_valid and (timer or self.timer_queue[0]["kind"] in
+                                     (m.TIMER_RETENTION, m.TIMER_GROUP))
+        if not init_done:
+            if grants:
+                self.error("grant during the initialization sweep")
+        elif not release:
+            if done_valid:
+                expected = "done"
+            elif owned_valid:
+                expected = "slot event"
+            elif timer_due:
+                expected = "timer"
+            elif cmd_valid:
+                expected = "command"
+            elif hdr_valid:
+                expected = "header"
+            else:
+                expected = "none"
+            granted = "done" if done else "slot event" if owned else "timer" if timer \
+                else "command" if cmd else "header" if hdr_ready else "none"
+            if granted != expected:
+                self.error(f"granted {granted}, expected {expected}")
+
+        if done:
+            event = self.done_queue.popleft()
+            self.apply(self.model.done(event))
+        elif owned:
+            event = f.OWNED_EVT.unpack(value(dut.o_owned_evt))
+            if (event["group"], event["seq"]) != self.model.owner[event["slot"]]:
+                self.error(f"owner lookup {event} against {self.model.owner[event['slot']]}")
+            self.apply(self.model.slot_event(event))
+        elif timer:
+            event = self.timer_queue.popleft()
+            self.apply(self.model.timer(event))
+        elif cmd:
+            event = self.cmd_queue.popleft()
+            self.apply(self.model.command(event))
+        elif hdr_ready:
+            port = hdr_ready.bit_length() - 1
+            if hdr_ready != 1 << port or not (hdr_valid >> port) & 1:
+                self.error(f"header ready {hdr_ready:04b} with valid {hdr_valid:04b}")
+            event = self.hdr_queue[port].popleft()
+            self.check_round_robin(port, hdr_valid)
+            out = self.model.header(event)
+            out.dec["port"] = port
+            self.apply(out, port)
+
+        if driven.get("i_trunc_valid", 0):
+            ready = value(dut.o_trunc_ready)
+            for port in range(PORTS):
+                if self.trunc_queue[port] and (ready >> port) & 1:
+                    self.trunc_queue[port].popleft()
+
+        self.check_outputs()
+
+    def check_round_robin(self, port, valid):
+        last = getattr(self, "last_hdr_port", PORTS - 1)
+        for offset in range(1, PORTS + 1):
+            candidate = (last + offset) % PORTS
+            if (valid >> candidate) & 1:
+                if candidate != port:
+                    self.error(f"round robin picked ingress {port}, expected {candidate}")
+                break
+        self.last_hdr_port = port
+
+    def apply(self, out, port=None):
+        if out.dec is not None:
+            self.expect_dec[port].append(out.dec)
+        if out.send is not None:
+            self.expect_send.append(out.send)
+        for packet in out.ctrl:
+            self.expect_ctrl.append(packet)
+        if out.arm is not None:
+            self.expect_arm.append(out.arm)
+        if out.fault is not None:
+            self.expect_fault.append(out.fault)
+        if out.rsp is not None:
+            self.expect_rsp.append(out.rsp)
+        self.model_counts.update(out.counts)
+        if out.detach is not None:
+            slot = out.detach
+            self.detach_snapshot[slot] = list(self.released_count)
+            self.disarm_pending[slot] = self.model.ops[slot].gen
+
+    def ctrl_room(self, sent):
+        if self.drain == "none":
+            return m.CTRL_QUEUE_DEPTH - sent
+        return m.CTRL_QUEUE_DEPTH
+
+    # ==========================================================================
+    # Outputs against the model
+    # ==========================================================================
+
+    def compare(self, name, queue, got):
+        if not queue:
+            self.error(f"unexpected {name} {got}")
+            return None
+        want = queue.popleft()
+        keys = [key for key in want if key != "port"]
+        if any(want[key] != got[key] for key in keys):
+            diff = {key: (got[key], want[key]) for key in keys if want[key] != got[key]}
+            self.error(f"{name} mismatch (got, expected): {diff} in {got}")
+        return want
+
+    def check_outputs(self):
+        dut = self.dut
+        value = lambda signal: signal.value.to_unsigned()
+
+        dec_valid = value(dut.o_dec_valid)
+        for port in range(PORTS):
+            if (dec_valid >> port) & 1:
+                dec = f.unpack_element(f.DECISION, value(dut.o_dec), port)
+                self.compare(f"decision on ingress {port}", self.expect_dec[port], dec)
+                self.decisions.append((self.cycle, port, dec))
+                if dec["action"] != m.DROP:
+                    self.merged.add((dec["slot"], dec["gen"]))
+                    self.released_count[port] += 1
+                    self.schedule_delivery(port, dec)
+
+        if int(dut.o_send_valid.value):
+            send = f.SEND_REQ.unpack(value(dut.o_send))
+            self.compare("send", self.expect_send, send)
+            self.sends.append((self.cycle, send))
+            policy = self.done_policy(send)
+            if policy is not None:
+                delay, fields = policy
+                done = dict(kind=send["kind"], slot=send["slot"], gen=send["gen"],
+                            group=send["group"], seq=send["seq"], sent=1, poisoned=0, flags=0)
+                done.update(fields)
+                self.done_due.append((self.cycle + delay, done))
+
+        if int(dut.o_ctrl_valid.value):
+            packet = f.CTRL_PKT.unpack(value(dut.o_ctrl))
+            self.compare("control packet", self.expect_ctrl, packet)
+            self.ctrl_log.append((self.cycle, packet))
+            if self.ctrl_level >= m.CTRL_QUEUE_DEPTH:
+                self.error("control packet sent to a full queue")
+            self.ctrl_level += 1
+
+        if int(dut.o_arm_valid.value):
+            arm = f.TIMER_ARM.unpack(value(dut.o_arm))
+            if arm["disarm"]:
+                if self.disarm_pending.get(arm["slot"]) != arm["gen"]:
+                    self.error(f"disarm of a slot not let go: {arm}")
+                else:
+                    del self.disarm_pending[arm["slot"]]
+            else:
+                self.compare("timer arm", self.expect_arm, arm)
+                if arm["per_group"]:
+                    self.group_armed[arm["group"]] = arm
+                else:
+                    self.retention_armed[(arm["group"], arm["seq"])] = arm
+
+        if int(dut.o_fault_valid.value):
+            fault = f.FAULT.unpack(value(dut.o_fault))
+            self.compare("fault", self.expect_fault, fault)
+            self.faults.append(fault)
+
+        if int(dut.o_cmd_rsp_valid.value):
+            rsp = f.CMD_RSP.unpack(value(dut.o_cmd_rsp))
+            self.compare("command response", self.expect_rsp, rsp)
+            self.responses.append(rsp)
+
+        counts = value(dut.o_count)
+        if counts:
+            for name, bit in f.PIPE_COUNT.unpack(counts).items():
+                self.dut_counts[name] += bit
+
+        if int(dut.o_free_valid.value):
+            self.check_return(f.SLOT_FREE.unpack(value(dut.o_free)))
+
+    def check_return(self, free):
+        slot = free["slot"]
+        operation = self.model.ops.get(slot)
+        if operation is None or not operation.detached:
+            self.error(f"slot {slot} returned while its operation holds it")
+            return
+        if operation.sends:
+            self.error(f"slot {slot} returned with {operation.sends} sends outstanding")
+        if free["gen"] != (operation.gen + 1) % m.GEN_MODULO:
+            self.error(f"slot {slot} returned with generation {free['gen']}")
+        snapshot = self.detach_snapshot.pop(slot)
+        for port in range(PORTS):
+            if self.delivered_count[port] < snapshot[port]:
+                self.error(f"slot {slot} returned before ingress {port} delivered")
+        self.model.free_returned(slot)
+        self.returns.append((self.cycle, slot))
+
+    def schedule_delivery(self, port, dec):
+        low, high = self.deliver_delay
+        due = self.cycle + self.rng.randint(low, high)
+        if self.delivery_due[port]:
+            due = max(due, self.delivery_due[port][-1] + 1)
+        self.delivery_due[port].append(due)
+        key = (dec["slot"], dec["gen"])
+        if key in self.trunc_next:
+            del self.trunc_next[key]
+            self.trunc_queue[port].append(dict(kind=m.SLOT_TRUNCATED, slot=dec["slot"],
+                                               gen=dec["gen"]))
+
+    def default_done(self, send):
+        return self.rng.randint(2, 20), {}
+
+    # ==========================================================================
+    # Stimulus
+    # ==========================================================================
+
+    def create(self, gid, children, parent_port=63, up_rank=5, root=False, dtype=m.FP32,
+               op=m.SUM, quota=0):
+        self.cmd_queue.append(dict(kind=m.CREATE, group=gid, children=children,
+                                   parent_port=parent_port, up_rank=up_rank, root=int(root),
+                                   dtype=dtype, op=op, quota=quota))
+
+    def destroy(self, gid):
+        self.cmd_queue.append(dict(kind=m.DESTROY, group=gid))
+
+    def query(self, gid):
+        self.cmd_queue.append(dict(kind=m.QUERY, group=gid))
+
+    def header(self, port, **fields):
+        fields.setdefault("flags", 0)
+        fields.setdefault("nack_reason", m.NACK_NONE)
+        fields.setdefault("dtype", m.FP32)
+        fields.setdefault("op", m.SUM)
+        fields.setdefault("elem_count", 64)
+        self.hdr_queue[port].append(fields)
+
+    def contribute(self, gid, seq, rank, port=None, **fields):
+        """A packet from a child, by default a contribution."""
+        fields.setdefault("opcode", m.CONTRIBUTION)
+        self.header(slice_of(rank) if port is None else port, down=0, group=gid,
+                    seq=seq % 65536, rank=rank, **fields)
+
+    def from_parent(self, gid, seq, opcode, parent_port=63, port=None, **fields):
+        fields.setdefault("elem_count", 0 if opcode != m.RESULT else 64)
+        self.header(slice_of(parent_port) if port is None else port, opcode=opcode, down=1,
+                    group=gid, seq=seq % 65536, rank=fields.pop("rank", 9), **fields)
+
+    def timer(self, kind, group=0, seq=0, slot=0, gen=0):
+        self.timer_queue.append(dict(kind=kind, group=group, seq=seq, slot=slot, gen=gen))
+
+    def expire_retention(self, gid, seq):
+        arm = self.retention_armed.pop((gid, seq % 65536))
+        self.timer(m.TIMER_RETENTION, gid, arm["seq"], arm["slot"], arm["gen"])
+
+    def expire_group(self, gid):
+        arm = self.group_armed.pop(gid)
+        self.timer(m.TIMER_GROUP, gid, arm["seq"])
+
+    def poison(self, bank, slot, gen, delay=0):
+        self.poison_due.append((self.cycle + delay, bank, dict(kind=m.SLOT_POISON, slot=slot,
+                                                               gen=gen)))
+
+    def slot_of(self, gid, seq):
+        group = self.model.group(gid)
+        entry = group.entries[seq % m.WINDOW]
+        return entry.slot, self.model.ops[entry.slot].gen
+
+    # ==========================================================================
+    # Waiting and the end of a test
+    # ==========================================================================
+
+    def busy(self):
+        returning = any(self.model.ops[slot].sends == 0 for slot in self.detach_snapshot)
+        return any(self.hdr_queue) or any(self.trunc_queue) or self.done_queue \
+            or self.timer_queue or self.cmd_queue or self.poison_due or self.done_due \
+            or any(self.delivery_due) or self.ctrl_level and self.drain == "fast" \
+            or returning
+
+    async def settle(self, quiet=30, limit=20000):
+        """Wait until every queue has drained and the pipeline is quiet."""
+        calm = 0
+        for _ in range(limit):
+            await FallingEdge(self.dut.i_clk)
+            calm = 0 if self.busy() else calm + 1
+            if calm >= quiet:
+                return
+        raise AssertionError("testbench did not settle")
+
+    async def until(self, predicate, limit=5000):
+        for _ in range(limit):
+            if predicate():
+                return
+            await FallingEdge(self.dut.i_clk)
+        raise AssertionError("condition not reached")
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.i_clk)
+
+    def finish(self, minimum_decisions=1):
+        self.dut._log.info(f"counters {dict(self.model_counts)}")
+        self.dut._log.info(
+            f"checked {len(self.decisions)} decisions, {len(self.sends)} sends, "
+            f"{len(self.ctrl_log)} control packets, {len(self.faults)} faults, "
+            f"{len(self.responses)} responses, {len(self.returns)} slot returns")
+        problems = list(self.errors)
+        if len(self.decisions) < minimum_decisions:
+            problems.append(f"only {len(self.decisions)} decisions checked")
+        for port in range(PORTS):
+            if self.expect_dec[port]:
+                problems.append(f"missing decisions on ingress {port}: "
+                                f"{list(self.expect_dec[port])}")
+        for name, queue in (("sends", self.expect_send), ("control packets", self.expect_ctrl),
+                            ("timer arms", self.expect_arm), ("faults", self.expect_fault),
+                            ("command responses", self.expect_rsp)):
+            if queue:
+                problems.append(f"missing {name}: {list(queue)}")
+        names = set(self.model_counts) | set(self.dut_counts)
+        for name in sorted(names):
+            if self.model_counts[name] != self.dut_counts[name]:
+                problems.append(f"counter {name}: {self.dut_counts[name]}, "
+                                f"expected {self.model_counts[name]}")
+        for slot, operation in self.model.ops.items():
+            if operation.detached and operation.sends == 0 and self.drain == "fast":
+                problems.append(f"slot {slot} let go but never returned")
+        if self.disarm_pending:
+            problems.append(f"slots never disarmed: {self.disarm_pending}")
+        for problem in problems[:30]:
+            self.dut._log.error(problem)
+        assert not problems, f"{len(problems)} problems"

@@ -1,0 +1,812 @@
+# ==============================================================================
+# test_pipe.py : event pipeline tests against the table model
+# ==============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import pipe_model as m
+from pipe_env import PORTS, PipeBench
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def mask(*ranks):
+    value = 0
+    for rank in ranks:
+        value |= 1 << rank
+    return value
+
+
+async def new_bench(dut, **options):
+    bench = PipeBench(dut, SEED, **options)
+    await bench.start()
+    return bench
+
+
+def entry_state(bench, gid, seq):
+    return bench.model.group(gid).entries[seq % m.WINDOW].state
+
+
+# ==============================================================================
+# Normal operation
+# ==============================================================================
+
+@cocotb.test()
+async def test_inner_node_operation(dut):
+    """Contributions, completion, the parent's result, replay and retention."""
+    bench = await new_bench(dut)
+    children = (3, 20, 40, 60)
+    bench.create(17, mask(*children), parent_port=50, up_rank=7, dtype=m.BF16, quota=4)
+    await bench.settle()
+
+    for seq in range(3):
+        for rank in children:
+            bench.contribute(17, seq, rank, dtype=m.FP32)
+        await bench.settle()
+        assert entry_state(bench, 17, seq) == m.UPWAIT
+        bench.from_parent(17, seq, m.RESULT, parent_port=50, dtype=m.BF16, flags=0b0010)
+        await bench.settle()
+        assert entry_state(bench, 17, seq) == m.RETAIN
+
+    # A child that lost the result gets a replay with the result's flags
+    bench.contribute(17, 1, 20)
+    await bench.settle()
+    assert bench.sends[-1][1]["kind"] == m.REPLAY and bench.sends[-1][1]["flags"] == 0b0010
+
+    # Retention ends, after which the operation is stale
+    bench.expire_retention(17, 0)
+    await bench.settle()
+    bench.contribute(17, 0, 3)
+    await bench.settle()
+    assert bench.model.group(17).base == 1
+    bench.finish(minimum_decisions=17)
+
+
+@cocotb.test()
+async def test_root_operation(dut):
+    """Root multicast, its flags kept for replays, and the release of s - 4."""
+    bench = await new_bench(dut)
+    bench.done_policy = lambda send: (3, {"flags": send["seq"] % 16})
+    children = (0, 1, 17, 33)
+    bench.create(5, mask(*children), root=True, dtype=m.INT32, op=m.MAX, quota=2)
+    await bench.settle()
+    for seq in range(10):
+        for rank in children:
+            bench.contribute(5, seq, rank, dtype=m.INT32, op=m.MAX, elem_count=1000)
+        await bench.settle()
+    for seq in range(6, 10):
+        assert entry_state(bench, 5, seq) == m.RETAIN
+    assert bench.model.group(5).base == 6
+
+    # Replays carry the flags the multicast reported
+    bench.contribute(5, 9, 17, dtype=m.INT32, op=m.MAX, elem_count=1000)
+    await bench.settle()
+    assert bench.sends[-1][1]["flags"] == 9
+    bench.finish(minimum_decisions=41)
+
+
+# ==============================================================================
+# Back-to-back events
+# ==============================================================================
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Headers of one operation on all ingresses in consecutive cycles."""
+    bench = await new_bench(dut)
+    children = (2, 18, 34, 50)
+    bench.create(1, mask(*children), parent_port=60, quota=1)
+    bench.create(2, mask(7), root=True, quota=0)
+    await bench.settle()
+
+    # Four children of one operation, one per ingress, all in one burst
+    for seq in range(4):
+        for rank in children:
+            bench.contribute(1, seq, rank)
+    await bench.settle()
+
+    # Duplicates of one child from every ingress in consecutive cycles
+    for port in range(PORTS):
+        bench.contribute(1, 4, 2, port=port)
+    for port in range(PORTS):
+        bench.contribute(1, 4, 18, port=port)
+    await bench.settle()
+
+    # A one-child root completes at every contribution, so each header
+    # releases s - 4 and moves the base for the next one
+    for seq in range(40):
+        bench.contribute(2, seq, 7, port=seq % PORTS)
+    await bench.settle()
+    assert bench.model.group(2).base == 36
+
+    # Serial compare at half the sequence space, right behind a base advance
+    base = bench.model.group(2).base
+    bench.contribute(2, 40, 7, port=0)
+    bench.contribute(2, base + 32768, 7, port=1)
+    bench.contribute(2, base + 32769, 7, port=2)
+    bench.contribute(2, base + 32767, 7, port=3)
+    await bench.settle()
+
+    # Results and requests right behind the completion they depend on
+    for rank in children:
+        bench.contribute(1, 5, rank)
+    bench.from_parent(1, 5, m.RETX_REQUEST, parent_port=60, port=3)
+    bench.from_parent(1, 5, m.RESULT, parent_port=60, port=3)
+    await bench.settle()
+    bench.finish(minimum_decisions=70)
+
+
+@cocotb.test()
+async def test_command_then_traffic(dut):
+    """Create, destroy and traffic of one group in consecutive cycles."""
+    bench = await new_bench(dut)
+    for port in range(PORTS):
+        bench.contribute(9, port, 4 + port, port=port)
+    bench.create(9, mask(4, 5, 6, 7), root=True, quota=3)
+    await bench.settle()
+
+    # Commands win over headers, so the create lands right ahead of them
+    bench.create(10, mask(4, 5, 6, 7), parent_port=1, dtype=m.FP16, quota=1)
+    for port in range(PORTS):
+        bench.contribute(10, 0, 4 + port, port=port, dtype=m.FP16)
+    await bench.settle()
+    assert entry_state(bench, 10, 0) == m.UPWAIT
+    bench.destroy(10)
+    for port in range(PORTS):
+        bench.contribute(10, 1, 4 + port, port=port, dtype=m.FP16)
+    bench.query(10)
+    await bench.settle()
+    bench.finish(minimum_decisions=12)
+
+
+# ==============================================================================
+# Every state
+# ==============================================================================
+
+@cocotb.test()
+async def test_contribution_in_every_state(dut):
+    """Duplicates and late contributions in each operation state."""
+    bench = await new_bench(dut)
+    bench.create(30, mask(1, 2), parent_port=40, quota=8)
+    await bench.settle()
+
+    # 0 RETAIN complete, 1 RETAIN not complete, 2 UPWAIT, 3 COLLECT, 4 ABORTED,
+    # 5 RETAIN poisoned, 6 and 7 IDLE
+    bench.done_policy = lambda send: None if send["seq"] == 1 and send["kind"] == m.RESULT_MCAST \
+        else (4, {})
+    for seq in (0, 1, 2, 5):
+        bench.contribute(30, seq, 1)
+        bench.contribute(30, seq, 2)
+    bench.contribute(30, 3, 1)
+    bench.contribute(30, 4, 2)
+    await bench.settle()
+    for seq in (0, 1, 5):
+        bench.from_parent(30, seq, m.RESULT, parent_port=40)
+    bench.from_parent(30, 4, m.ABORT, parent_port=40)
+    await bench.settle()
+    slot, gen = bench.slot_of(30, 5)
+    bench.poison(2, slot, gen)
+    await bench.settle()
+    states = [entry_state(bench, 30, seq) for seq in range(8)]
+    assert states == [m.RETAIN, m.RETAIN, m.UPWAIT, m.COLLECT, m.ABORTED, m.RETAIN, m.IDLE,
+                      m.IDLE], states
+    assert bench.model.ops[slot].poison
+
+    for seq in range(8):
+        bench.contribute(30, seq, 1)
+        bench.contribute(30, seq, 2)
+    bench.contribute(30, 8, 1)
+    bench.contribute(30, 65535, 1)
+    bench.contribute(30, 32767, 2)
+    bench.contribute(30, 32768, 2)
+    await bench.settle()
+
+    # The multicast of 1 finishes late, then replays start
+    slot, gen = bench.slot_of(30, 1)
+    bench.done_queue.append(dict(kind=m.RESULT_MCAST, slot=slot, gen=gen, group=30, seq=1,
+                                 sent=1, poisoned=0, flags=0))
+    await bench.settle()
+    bench.contribute(30, 1, 2)
+    await bench.settle()
+    assert bench.sends[-1][1]["kind"] == m.REPLAY
+
+    # Release of 0 after its retention makes it stale
+    bench.expire_retention(30, 0)
+    await bench.settle()
+    bench.contribute(30, 0, 1)
+    await bench.settle()
+    counts = bench.model_counts
+    assert counts["duplicate"] >= 4 and counts["nack_stale"] >= 2 and counts["nack_window"] >= 2
+    bench.finish(minimum_decisions=36)
+
+
+@cocotb.test()
+async def test_other_packets_in_every_state(dut):
+    """Results, requests, NACKs and aborts in each state and direction."""
+    bench = await new_bench(dut)
+    bench.done_policy = lambda send: None if send["seq"] == 2 else (3, {})
+    bench.create(40, mask(8, 9), parent_port=12, up_rank=33, quota=8)
+    bench.create(41, mask(8), root=True, quota=1)
+    await bench.settle()
+
+    # 0 RETAIN, 1 UPWAIT complete, 2 UPWAIT not complete, 3 COLLECT
+    for seq in (0, 1, 2):
+        bench.contribute(40, seq, 8)
+        bench.contribute(40, seq, 9)
+    bench.contribute(40, 3, 8)
+    await bench.settle()
+    bench.from_parent(40, 0, m.RESULT, parent_port=12)
+    await bench.settle()
+
+    for seq in range(6):
+        bench.from_parent(40, seq, m.RETX_REQUEST, parent_port=12)
+    for seq in (0, 3, 4, 9):
+        bench.from_parent(40, seq, m.RESULT, parent_port=12)
+    for seq in (0, 3, 4):
+        bench.from_parent(40, seq, m.NACK, parent_port=12, nack_reason=m.NACK_STALE)
+    bench.from_parent(40, 1, m.NACK, parent_port=12, nack_reason=m.NACK_NO_SLOT)
+    bench.from_parent(40, 1, m.NACK, parent_port=12, nack_reason=m.NACK_WINDOW)
+    await bench.settle()
+
+    # Wrong directions, and a downward packet at the root
+    bench.header(0, opcode=m.RESULT, down=0, group=40, seq=1, rank=8)
+    bench.header(0, opcode=m.RETX_REQUEST, down=0, group=40, seq=6, rank=8)
+    bench.header(0, opcode=m.CONTRIBUTION, down=1, group=40, seq=6, rank=8)
+    bench.from_parent(41, 0, m.RESULT)
+    await bench.settle()
+
+    # A stale NACK aborts down only, an ABORT from a child goes both ways
+    bench.from_parent(40, 1, m.NACK, parent_port=12, nack_reason=m.NACK_STALE)
+    bench.contribute(40, 3, 9, opcode=m.ABORT, elem_count=0)
+    bench.header(0, opcode=m.ABORT, down=0, group=40, seq=5, rank=9, elem_count=0)
+    bench.from_parent(40, 6, m.ABORT, parent_port=12)
+    await bench.settle()
+    for seq in (0, 1, 3, 5, 6):
+        bench.header(1, opcode=m.ABORT, down=0, group=40, seq=seq, rank=8, elem_count=0)
+    bench.from_parent(40, 20, m.ABORT, parent_port=12)
+    await bench.settle()
+    assert bench.model_counts["aborted"] == 4
+    bench.finish(minimum_decisions=30)
+
+
+@cocotb.test()
+async def test_header_checks(dut):
+    """Checks against the group context, in their order."""
+    bench = await new_bench(dut)
+    bench.create(50, mask(10, 11), parent_port=1, dtype=m.E4M3, op=m.MIN, quota=2)
+    await bench.settle()
+    bench.contribute(51, 0, 10)
+    bench.contribute(50, 0, 12)
+    bench.contribute(50, 0, 10, dtype=m.BF16, op=m.MIN)
+    bench.contribute(50, 0, 10, dtype=m.FP32, op=m.MAX)
+    bench.contribute(50, 0, 10, dtype=m.E4M3, op=m.MIN, elem_count=100)
+    bench.contribute(50, 0, 11, dtype=m.FP32, op=m.MIN, elem_count=101)
+    bench.contribute(50, 0, 11, dtype=m.E4M3, op=m.MIN, elem_count=100)
+    await bench.settle()
+    bench.from_parent(50, 0, m.RESULT, parent_port=1, dtype=m.E4M3, op=m.MIN, elem_count=99)
+    bench.from_parent(50, 0, m.RESULT, parent_port=1, dtype=m.E4M3, op=m.MIN, elem_count=100)
+    await bench.settle()
+    kinds = [fault["kind"] for fault in bench.faults]
+    assert kinds == [m.HDR_MEMBERSHIP, m.HDR_MEMBERSHIP, m.HDR_TYPE, m.HDR_OPERATOR,
+                     m.COUNT_MISMATCH, m.COUNT_MISMATCH], kinds
+    bench.finish(minimum_decisions=9)
+
+
+# ==============================================================================
+# Slots and quotas
+# ==============================================================================
+
+@cocotb.test()
+async def test_no_free_slot(dut):
+    """Every slot held, then a contribution that finds none."""
+    bench = await new_bench(dut)
+    for gid in range(64):
+        bench.create(gid, mask(gid, 63 - gid if gid != 63 - gid else 0), parent_port=62)
+    await bench.settle()
+    for gid in range(64):
+        for seq in range(8):
+            bench.contribute(gid, seq, gid)
+        await bench.settle()
+    assert not bench.model.free_list and bench.model.unreserved == 0
+    bench.create(100, mask(1), root=True)
+    bench.create(101, mask(1), root=True, quota=1)
+    await bench.settle()
+    bench.contribute(100, 0, 1)
+    bench.contribute(0, 0, 63)
+    await bench.settle()
+    assert bench.model_counts["nack_no_slot"] == 1
+
+    # An abort lets one slot go, and after its return it is allocated again
+    bench.contribute(5, 3, 5, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    await bench.cycles(40)
+    bench.contribute(100, 0, 1)
+    await bench.settle()
+    bench.finish(minimum_decisions=515)
+
+
+@cocotb.test()
+async def test_slot_return_conditions(dut):
+    """A slot returns only after its sends and every earlier delivery."""
+    bench = await new_bench(dut)
+    held = []
+
+    def done(send):
+        if send["seq"] in (2, 3):
+            held.append(send)
+            return None
+        return 2, {}
+
+    bench.done_policy = done
+    bench.create(120, mask(6), root=True, quota=2)
+    bench.create(121, mask(7, 23), parent_port=1)
+    await bench.settle()
+
+    # Ingress 1 delivers late, so the abort's slot must wait for it
+    bench.deliver_delay = (150, 150)
+    bench.contribute(121, 0, 23)
+    await bench.cycles(20)
+    bench.deliver_delay = (1, 2)
+    bench.contribute(121, 0, 7, opcode=m.ABORT, elem_count=0)
+    for seq in range(8):
+        bench.contribute(120, seq, 6, port=seq % PORTS)
+    await bench.settle()
+    assert len(bench.returns) == 3
+
+    # The held multicasts of 2 and 3 keep their slots after release
+    await bench.cycles(50)
+    assert {slot for _, slot in bench.returns[-2:]}.isdisjoint(
+        {send["slot"] for send in held})
+    for send in held:
+        bench.done_queue.append(dict(kind=send["kind"], slot=send["slot"], gen=send["gen"],
+                                     group=send["group"], seq=send["seq"], sent=1, poisoned=0,
+                                     flags=0))
+    await bench.settle()
+    assert len(bench.returns) == 5
+    bench.finish(minimum_decisions=10)
+
+
+@cocotb.test()
+async def test_quota_and_shared_pool(dut):
+    """Own quota first, then the shared pool, and create against the pool."""
+    bench = await new_bench(dut)
+    bench.create(200, mask(1, 2), parent_port=9, quota=500)
+    bench.create(201, mask(1, 2), parent_port=9, quota=4)
+    bench.create(202, mask(1, 2), parent_port=9, quota=0)
+    bench.create(203, mask(1, 2), parent_port=9, quota=9)
+    bench.create(204, 0, parent_port=9, quota=1)
+    await bench.settle()
+    assert [rsp["status"] for rsp in bench.responses] == [m.OK, m.OK, m.OK, m.NO_QUOTA,
+                                                          m.BAD_CONFIG]
+
+    # 202 takes the eight shared slots, 201 its four own, then 202 is refused
+    for seq in range(8):
+        bench.contribute(202, seq, 1)
+    for seq in range(5):
+        bench.contribute(201, seq, 1)
+    bench.contribute(202, 8, 1)
+    await bench.settle()
+    assert bench.model.unreserved == 0 and bench.model_counts["nack_no_slot"] == 1
+    bench.create(205, mask(3), root=True, quota=1)
+    await bench.settle()
+    assert bench.responses[-1]["status"] == m.NO_QUOTA
+
+    # Freeing a shared slot gives the pool one back
+    bench.contribute(202, 0, 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    await bench.cycles(40)
+    bench.create(205, mask(3), root=True, quota=1)
+    bench.contribute(201, 4, 1)
+    await bench.settle()
+    assert bench.responses[-1]["status"] == m.OK
+    bench.finish(minimum_decisions=16)
+
+
+# ==============================================================================
+# Window
+# ==============================================================================
+
+@cocotb.test()
+async def test_release_and_base_advance(dut):
+    """s + 4 release and the base passing several released entries."""
+    bench = await new_bench(dut)
+    children = (4, 5)
+    bench.create(60, mask(*children), parent_port=30, quota=8)
+    await bench.settle()
+    for seq in range(8):
+        for rank in children:
+            bench.contribute(60, seq, rank)
+    await bench.settle()
+    for seq in range(4):
+        bench.from_parent(60, seq, m.RESULT, parent_port=30)
+    await bench.settle()
+
+    # Released out of order, the base waits for entry 0
+    bench.expire_retention(60, 2)
+    bench.expire_retention(60, 3)
+    await bench.settle()
+    assert bench.model.group(60).base == 0
+    bench.contribute(60, 8, 4)
+    bench.expire_retention(60, 0)
+    await bench.settle()
+    assert bench.model.group(60).base == 1
+    bench.expire_retention(60, 1)
+    await bench.settle()
+    assert bench.model.group(60).base == 4
+    for rank in children:
+        bench.contribute(60, 8, rank)
+        bench.contribute(60, 11, rank)
+    await bench.settle()
+
+    # Results of 4 and 5, then the completion of 9 releases 5
+    for seq in (4, 5):
+        bench.from_parent(60, seq, m.RESULT, parent_port=30)
+    bench.from_parent(60, 6, m.ABORT, parent_port=30)
+    await bench.settle()
+    for rank in children:
+        bench.contribute(60, 9, rank)
+        bench.contribute(60, 10, rank)
+    await bench.settle()
+    assert entry_state(bench, 60, 5) == m.RELEASED and bench.model.group(60).base == 4
+    bench.expire_group(60)
+    await bench.settle()
+    assert entry_state(bench, 60, 6) == m.RELEASED
+    bench.expire_retention(60, 4)
+    await bench.settle()
+    assert bench.model.group(60).base == 7
+    bench.finish(minimum_decisions=30)
+
+
+@cocotb.test()
+async def test_sequence_wraparound(dut):
+    """The base runs once around the sequence space, with edge probes."""
+    bench = await new_bench(dut)
+    bench.done_policy = lambda send: (2, {})
+    bench.deliver_delay = (1, 3)
+    bench.create(70, mask(9), root=True, quota=6)
+    await bench.settle()
+
+    # Aborts in IDLE and the group deadline walk the base eight at a time
+    base = 0
+    while base < 65536 - 48:
+        await bench.until(lambda: not bench.hdr_queue[0])
+        if base:
+            bench.timer(m.TIMER_GROUP, 70, 0)
+        if base % 8192 == 0:
+            for offset in (-1, 8, 32767, 32768, 32769):
+                bench.contribute(70, base + offset, 9, port=1)
+        for seq in range(base, base + 8):
+            bench.contribute(70, seq, 9, port=0, opcode=m.ABORT, elem_count=0)
+        base += 8
+    await bench.settle(quiet=8)
+    bench.timer(m.TIMER_GROUP, 70, 0)
+    await bench.settle(quiet=8)
+    assert bench.model.group(70).base == base
+
+    # A one-child root moves the base by one per contribution across the wrap
+    for seq in range(base, 65536 + 40):
+        bench.contribute(70, seq, 9, port=seq % PORTS)
+        if seq % 5 == 0:
+            now = bench.model.group(70).base
+            for offset in (-1, 8, 32767, 32768):
+                bench.contribute(70, now + offset, 9, port=(seq + 1) % PORTS)
+        await bench.settle(quiet=4)
+    assert bench.model.group(70).base == 36
+    bench.finish(minimum_decisions=65536)
+
+
+# ==============================================================================
+# Aborts, slot events and send-done
+# ==============================================================================
+
+@cocotb.test()
+async def test_slot_events(dut):
+    """Truncation and memory errors in each state, and stale ones."""
+    bench = await new_bench(dut)
+    bench.done_policy = lambda send: None if send["kind"] == m.UP_PARTIAL and send["seq"] == 1 \
+        else (3, {})
+    bench.create(80, mask(20, 21), parent_port=0, quota=8)
+    bench.create(81, mask(20), root=True, quota=2)
+    await bench.settle()
+
+    # Truncation of the second child's packet in COLLECT
+    bench.contribute(80, 0, 20)
+    await bench.settle()
+    bench.trunc_next[bench.slot_of(80, 0)] = True
+    bench.contribute(80, 0, 21)
+    await bench.settle()
+
+    # Poison in UPWAIT and in RETAIN, truncation in RETAIN
+    for seq in (1, 2):
+        bench.contribute(80, seq, 20)
+        bench.contribute(80, seq, 21)
+    await bench.settle()
+    bench.from_parent(80, 2, m.RESULT, parent_port=0)
+    await bench.settle()
+    for seq, bank in ((1, 0), (2, 3)):
+        slot, gen = bench.slot_of(80, seq)
+        bench.poison(bank, slot, gen)
+    slot, gen = bench.slot_of(80, 2)
+    bench.trunc_queue[1].append(dict(kind=m.SLOT_TRUNCATED, slot=slot, gen=gen))
+    await bench.settle()
+    bench.contribute(80, 2, 21)
+    await bench.settle()
+
+    # Stale generation and a burst that overflows a poison queue
+    bench.contribute(81, 0, 20)
+    await bench.settle()
+    slot, gen = bench.slot_of(81, 0)
+    for delay in range(8):
+        bench.poison(1, slot, (gen + 1) % 16, delay)
+    bench.poison(2, slot, gen, 3)
+    await bench.settle()
+    assert bench.model_counts["aborted"] == 2
+    bench.finish(minimum_decisions=8)
+
+
+@cocotb.test()
+async def test_poisoned_sends(dut):
+    """A poisoned phase-ending send aborts, other sends only count down."""
+    bench = await new_bench(dut)
+    poison_seqs = {0, 2}
+    bench.done_policy = lambda send: (5, {"poisoned": int(send["seq"] in poison_seqs)})
+    bench.create(90, mask(1, 2), parent_port=44, quota=4)
+    bench.create(91, mask(1, 2), root=True, quota=4)
+    await bench.settle()
+    for gid in (90, 91):
+        for seq in range(4):
+            bench.contribute(gid, seq, 1)
+            bench.contribute(gid, seq, 2)
+    await bench.settle()
+    for seq in (1, 3):
+        bench.from_parent(90, seq, m.RESULT, parent_port=44)
+    await bench.settle()
+    poison_seqs = {3}
+    bench.done_policy = lambda send: (5, {"poisoned": int(send["seq"] in poison_seqs)})
+    bench.contribute(91, 1, 1)
+    bench.contribute(91, 3, 2)
+    await bench.settle()
+    assert entry_state(bench, 90, 0) == m.ABORTED and entry_state(bench, 91, 2) == m.ABORTED
+    bench.finish(minimum_decisions=20)
+
+
+# ==============================================================================
+# Commands and the closed period
+# ==============================================================================
+
+@cocotb.test()
+async def test_destroy_and_recreate(dut):
+    """Destroy with retained and aborted entries, the closed period, re-create."""
+    bench = await new_bench(dut)
+    bench.create(100, mask(1, 2), root=True, quota=4)
+    await bench.settle()
+    for seq in range(3):
+        bench.contribute(100, seq, 1)
+        bench.contribute(100, seq, 2)
+    bench.contribute(100, 3, 1)
+    bench.contribute(100, 4, 1, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+
+    bench.destroy(100)
+    bench.create(100, mask(1, 2), root=True, quota=4)
+    bench.destroy(100)
+    bench.query(100)
+    await bench.settle()
+    assert [rsp["status"] for rsp in bench.responses[-4:]] == [m.OK, m.CLOSING_STATUS,
+                                                               m.CLOSING_STATUS, m.OK]
+
+    # Open operations finish, new ones are refused
+    bench.contribute(100, 3, 2)
+    bench.contribute(100, 5, 1)
+    await bench.settle()
+    for seq in range(4):
+        bench.expire_retention(100, seq)
+        await bench.settle()
+    assert not bench.model.group(100).closed
+    bench.expire_group(100)
+    await bench.settle()
+    assert bench.model.group(100).closed
+
+    # Closed period: every packet gets a stale NACK
+    bench.contribute(100, 6, 1)
+    bench.contribute(100, 0, 2, opcode=m.ABORT, elem_count=0)
+    bench.create(100, mask(3), root=True)
+    await bench.settle()
+    bench.expire_group(100)
+    bench.create(100, mask(3), parent_port=4, quota=1)
+    await bench.settle()
+    assert bench.responses[-1]["status"] == m.OK
+    bench.contribute(100, 0, 3)
+    bench.query(100)
+    bench.destroy(101)
+    await bench.settle()
+    bench.finish(minimum_decisions=12)
+
+
+# ==============================================================================
+# Control queue
+# ==============================================================================
+
+@cocotb.test()
+async def test_control_queue_full(dut):
+    """A control queue that never drains, NACK drops and the abort reserve."""
+    bench = await new_bench(dut, drain="none")
+    bench.create(110, mask(1, 2), parent_port=3, quota=2)
+    await bench.settle()
+    for seq in range(20):
+        bench.contribute(110, 100 + seq, 1)
+    await bench.settle()
+    assert bench.model_counts["nack_window"] == 12
+    for seq in range(5):
+        bench.contribute(110, seq, 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    bench.finish(minimum_decisions=25)
+
+
+@cocotb.test()
+async def test_timer_room(dut):
+    """Retry and abort deadlines wait for control queue room, others do not."""
+    bench = await new_bench(dut, drain="none")
+    bench.create(111, mask(1, 2), parent_port=3, quota=2)
+    await bench.settle()
+    for seq in range(14):
+        bench.contribute(111, 100 + seq, 1)
+    await bench.settle()
+    bench.contribute(111, 0, 1, opcode=m.ABORT, elem_count=0)
+    bench.from_parent(111, 1, m.ABORT, parent_port=3)
+    await bench.settle()
+    assert bench.model.ctrl_sent == 15
+
+    # One entry left: an abort deadline waits and a header passes it
+    bench.timer(m.TIMER_ABORT, 111, 2, 0, 0)
+    bench.timer(m.TIMER_RETRY, 111, 2, 0, 0)
+    bench.timer(m.TIMER_RETENTION, 111, 3, 0, 0)
+    await bench.cycles(30)
+    assert len(bench.timer_queue) == 3
+    bench.contribute(111, 200, 2)
+    await bench.cycles(30)
+    assert len(bench.timer_queue) == 3 and not bench.hdr_queue[0]
+
+    # The egress drains and both go through
+    bench.drain = "fast"
+    await bench.settle()
+    bench.finish(minimum_decisions=17)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with events in flight, traffic during the sweep and right after."""
+    bench = await new_bench(dut)
+    bench.create(130, mask(1, 17, 33), root=True, quota=3)
+    bench.create(131, mask(2, 18), parent_port=5, quota=1)
+    await bench.settle()
+    for seq in range(6):
+        for rank in (1, 17, 33):
+            bench.contribute(130, seq, rank)
+        for rank in (2, 18):
+            bench.contribute(131, seq, rank)
+    await bench.cycles(9)
+
+    def first_cycle():
+        bench.create(130, mask(1, 17), root=True, quota=2)
+        for port in range(PORTS):
+            bench.contribute(130, port, 1, port=port)
+
+    await bench.reset(3, then=first_cycle)
+    await bench.settle()
+    assert bench.responses[-1]["status"] == m.OK
+    for seq in range(4):
+        bench.contribute(130, seq, 17)
+    await bench.settle()
+    assert bench.model.group(130).base == 0 and entry_state(bench, 130, 3) == m.RETAIN
+
+    # A one-cycle reset right behind a command
+    bench.create(132, mask(4), parent_port=6)
+    await bench.cycles(3)
+    await bench.reset(1)
+    bench.query(132)
+    bench.contribute(130, 0, 1)
+    await bench.settle()
+    assert bench.responses[-1] == dict(status=m.OK, state=m.FREE)
+    bench.finish(minimum_decisions=10)
+
+
+# ==============================================================================
+# Random traffic
+# ==============================================================================
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random groups, duplicates, losses, timers, slot events and commands."""
+    bench = await new_bench(dut)
+    rng = random.Random(SEED)
+    bench.done_policy = lambda send: (rng.randint(1, 40), {"poisoned": int(rng.random() < 0.03),
+                                                           "flags": rng.randint(0, 15)})
+    groups = {}
+
+    def create(gid):
+        children = rng.sample(range(64), rng.randint(1, 5))
+        root = rng.random() < 0.4
+        parent = rng.choice([port for port in range(64) if port not in children])
+        groups[gid] = dict(children=children, root=root, parent=parent)
+        bench.create(gid, mask(*children), parent_port=parent, up_rank=rng.randint(0, 63),
+                     root=root, dtype=rng.randint(0, 5), op=rng.randint(0, 2),
+                     quota=rng.randint(0, 6))
+
+    for gid in rng.sample(range(1024), 12):
+        create(gid)
+    await bench.settle()
+
+    for _ in range(3000):
+        gid = rng.choice(list(groups))
+        info = groups[gid]
+        group = bench.model.group(gid)
+        offset = rng.randint(0, 5) if rng.random() < 0.85 else rng.choice((-2, -1, 8, 9))
+        seq = (group.base + offset) % 65536
+        choice = rng.random()
+
+        # Move the oldest entry on, so that the window keeps turning
+        if rng.random() < 0.35 and group.state != m.FREE:
+            seq = group.base
+            state = entry_state(bench, gid, seq)
+            if state == m.UPWAIT:
+                bench.from_parent(gid, seq, m.RESULT, parent_port=info["parent"],
+                                  dtype=group.dtype, op=group.op, flags=rng.randint(0, 15))
+            elif state == m.RETAIN and (gid, seq) in bench.retention_armed:
+                bench.expire_retention(gid, seq)
+            elif state == m.ABORTED and gid in bench.group_armed:
+                bench.expire_group(gid)
+            elif state == m.COLLECT:
+                for rank in info["children"]:
+                    bench.contribute(gid, seq, rank, dtype=group.dtype, op=group.op,
+                                     port=rng.randrange(PORTS))
+            if group.state == m.CLOSING and group.closed and gid in bench.group_armed:
+                bench.expire_group(gid)
+            choice = 1.0
+
+        if choice < 0.55:
+            for rank in rng.sample(info["children"], len(info["children"])):
+                if rng.random() < 0.9:
+                    bench.contribute(gid, seq, rank, dtype=group.dtype, op=group.op,
+                                     port=rng.randrange(PORTS))
+        elif choice < 0.65 and not info["root"]:
+            bench.from_parent(gid, seq, m.RESULT, parent_port=info["parent"],
+                              dtype=group.dtype, op=group.op, flags=rng.randint(0, 15))
+        elif choice < 0.7 and not info["root"]:
+            bench.from_parent(gid, seq, rng.choice((m.RETX_REQUEST, m.NACK, m.ABORT)),
+                              parent_port=info["parent"], nack_reason=rng.randint(0, 3))
+        elif choice < 0.72:
+            bench.contribute(gid, seq, rng.choice(info["children"]), opcode=m.ABORT,
+                             elem_count=0)
+        elif choice < 0.84:
+            for key in list(bench.retention_armed):
+                if key[0] == gid and rng.random() < 0.5:
+                    bench.expire_retention(*key)
+            if gid in bench.group_armed and rng.random() < 0.5:
+                bench.expire_group(gid)
+        elif choice < 0.88:
+            # Banks and ingresses see a slot only after its first decision
+            operations = [(slot, operation.gen) for slot, operation in bench.model.ops.items()
+                          if not operation.detached and (slot, operation.gen) in bench.merged]
+            if operations:
+                slot, gen = rng.choice(operations)
+                if rng.random() < 0.5:
+                    bench.poison(rng.randint(0, 3), slot, gen)
+                else:
+                    bench.trunc_next[(slot, gen)] = True
+        elif choice < 0.884 or (choice < 0.89 and group.state == m.FREE):
+            if group.state == m.ACTIVE:
+                bench.destroy(gid)
+            elif group.state == m.FREE:
+                create(gid)
+            else:
+                bench.query(gid)
+        elif choice < 0.9:
+            bench.query(gid)
+        for _ in range(rng.randint(0, 4)):
+            await FallingEdge(dut.i_clk)
+    await bench.settle()
+    bench.finish(minimum_decisions=2000)

@@ -1,0 +1,5 @@
+inr_pkg.sv
+inr_pipe_pkg.sv
+inr_ram_1r1w.sv
+inr_fifo.sv
+inr_ctx.sv

@@ -1,0 +1,413 @@
+// ==============================================================================
+// inr_ctx.sv : event arbitration and group context table
+// ==============================================================================
+
+module inr_ctx
+  import inr_pkg::*;
+  import inr_pipe_pkg::*;
+(
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    output logic                                    o_init_done,
+    input  logic       [                 PORTS-1:0] i_hdr_valid,
+    output logic       [                 PORTS-1:0] o_hdr_ready,
+    input  hdr_t       [                 PORTS-1:0] i_hdr,
+    input  logic                                    i_done_valid,
+    output logic                                    o_done_ready,
+    input  send_done_t                              i_done,
+    input  logic                                    i_owned_evt_valid,
+    output logic                                    o_owned_evt_ready,
+    input  owned_evt_t                              i_owned_evt,
+    input  logic                                    i_timer_valid,
+    output logic                                    o_timer_ready,
+    input  timer_evt_t                              i_timer,
+    input  logic                                    i_cmd_valid,
+    output logic                                    o_cmd_ready,
+    input  cmd_t                                    i_cmd,
+    input  logic       [$clog2(CTRL_QUEUE_DEPTH):0] i_ctrl_free,
+    output logic                                    o_pipe_valid,
+    output pipe_ctx_t                               o_pipe,
+    input  logic                                    i_wb_valid,
+    input  ctx_wb_t                                 i_wb
+);
+
+  // Cycles from a grant to the write-back stage
+  localparam int FLIGHT = 6;
+  localparam int RELEASE_DEPTH = 8;
+  localparam int ROOM_W = CTRL_COUNT_W + 2;
+  localparam int BYTES = RANKS / 8;
+  localparam int BYTE_COUNT_W = 4;
+
+  typedef logic signed [ROOM_W-1:0] room_t;
+
+  // ============================================================================
+  // Initialization sweep
+  // ============================================================================
+
+  logic   sweep_r;
+  group_t sweep_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r       <= 1'b1;
+      sweep_group_r <= '0;
+    end else if (sweep_r) begin
+      sweep_group_r <= sweep_group_r + 1'b1;
+      if (sweep_group_r == group_t'(GROUPS - 1)) sweep_r <= 1'b0;
+    end
+  end
+
+  assign o_init_done = !sweep_r;
+
+  // ============================================================================
+  // Release requests
+  // ============================================================================
+
+  logic release_valid;
+  logic release_pop;
+  logic release_push_ready;
+  slot_t release_slot;
+  logic [$clog2(RELEASE_DEPTH+1)-1:0] release_level;
+
+  inr_fifo #(
+      .DEPTH(RELEASE_DEPTH),
+      .T    (slot_t)
+  ) u_release_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wb_valid && i_wb.release_slot),
+      .o_ready(release_push_ready),
+      .i_data (i_wb.slot),
+      .o_valid(release_valid),
+      .i_ready(release_pop),
+      .o_data (release_slot),
+      .o_count(release_level)
+  );
+
+  // ============================================================================
+  // Control queue room for timer events
+  // ============================================================================
+
+  // Packets that the events in flight may still emit, at most two each
+  emit_t [FLIGHT-1:0] emit_r;
+  emit_t              grant_emit;
+  room_t              in_flight_r;
+  room_t              room;
+  room_t              timer_need;
+  logic               timer_room;
+
+  always_comb begin
+    room = room_t'(i_ctrl_free) - room_t'(i_wb.ctrl_queued) - in_flight_r;
+
+    // Requests leave the abort reserve free, aborts may use it
+    unique case (i_timer.kind)
+      TIMER_RETRY: timer_need = room_t'(1 + CTRL_ABORT_RESERVE);
+      TIMER_ABORT: timer_need = room_t'(2);
+      default:     timer_need = '0;
+    endcase
+    timer_room = room >= timer_need;
+  end
+
+  // ============================================================================
+  // Arbitration
+  // ============================================================================
+
+  logic     enable;
+  logic     take_release;
+  logic     take_done;
+  logic     take_owned;
+  logic     take_timer;
+  logic     take_cmd;
+  logic     take_hdr;
+  ingress_t hdr_pointer_r;
+  ingress_t hdr_pick;
+  logic     grant;
+  evt_t     grant_evt;
+
+  assign enable = !sweep_r;
+
+  // Round robin from the ingress after the last header granted
+  always_comb begin
+    hdr_pick = hdr_pointer_r;
+    for (int offset = PORTS - 1; offset >= 0; offset--) begin
+      if (i_hdr_valid[INGRESS_W'(hdr_pointer_r+INGRESS_W'(offset))]) begin
+        hdr_pick = INGRESS_W'(hdr_pointer_r + INGRESS_W'(offset));
+      end
+    end
+  end
+
+  always_comb begin
+    take_release = enable && release_valid;
+    take_done = enable && !take_release && i_done_valid;
+    take_owned = enable && !take_release && !i_done_valid && i_owned_evt_valid;
+    take_timer   = enable && !take_release && !i_done_valid && !i_owned_evt_valid
+        && i_timer_valid && timer_room;
+    take_cmd     = enable && !take_release && !i_done_valid && !i_owned_evt_valid
+        && !take_timer && i_cmd_valid;
+    take_hdr     = enable && !take_release && !i_done_valid && !i_owned_evt_valid
+        && !take_timer && !i_cmd_valid && (|i_hdr_valid);
+  end
+
+  assign grant = take_release | take_done | take_owned | take_timer | take_cmd | take_hdr;
+  assign release_pop = take_release;
+  assign o_done_ready = take_done;
+  assign o_owned_evt_ready = take_owned;
+  assign o_timer_ready = take_timer;
+  assign o_cmd_ready = take_cmd;
+
+  always_comb begin
+    o_hdr_ready = '0;
+    if (take_hdr) o_hdr_ready[hdr_pick] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hdr_pointer_r <= '0;
+    else if (take_hdr) hdr_pointer_r <= hdr_pick + 1'b1;
+  end
+
+  // ============================================================================
+  // Event of the granted source
+  // ============================================================================
+
+  always_comb begin
+    grant_evt  = '0;
+    grant_emit = '0;
+
+    if (take_release) begin
+      grant_evt.kind = EVT_RELEASE;
+      grant_evt.slot = release_slot;
+    end else if (take_done) begin
+      grant_evt.kind      = EVT_DONE;
+      grant_evt.group     = i_done.group;
+      grant_evt.seq       = i_done.seq;
+      grant_evt.slot      = i_done.slot;
+      grant_evt.gen       = i_done.gen;
+      grant_evt.send_kind = i_done.kind;
+      grant_evt.sent      = i_done.sent;
+      grant_evt.poisoned  = i_done.poisoned;
+      grant_evt.flags     = i_done.flags;
+      grant_emit          = i_done.poisoned ? emit_t'(2) : emit_t'(0);
+    end else if (take_owned) begin
+      grant_evt.kind     = EVT_SLOT;
+      grant_evt.group    = i_owned_evt.group;
+      grant_evt.seq      = i_owned_evt.seq;
+      grant_evt.slot     = i_owned_evt.evt.slot;
+      grant_evt.gen      = i_owned_evt.evt.gen;
+      grant_evt.slot_evt = i_owned_evt.evt.kind;
+      grant_emit         = emit_t'(2);
+    end else if (take_timer) begin
+      grant_evt.kind  = EVT_TIMER;
+      grant_evt.group = i_timer.group;
+      grant_evt.seq   = i_timer.seq;
+      grant_evt.slot  = i_timer.slot;
+      grant_evt.gen   = i_timer.gen;
+      grant_evt.timer = i_timer.kind;
+      unique case (i_timer.kind)
+        TIMER_RETRY: grant_emit = emit_t'(1);
+        TIMER_ABORT: grant_emit = emit_t'(2);
+        default:     grant_emit = '0;
+      endcase
+    end else if (take_cmd) begin
+      grant_evt.kind        = EVT_CMD;
+      grant_evt.group       = i_cmd.group;
+      grant_evt.cmd         = i_cmd.kind;
+      grant_evt.children    = i_cmd.children;
+      grant_evt.parent_port = i_cmd.parent_port;
+      grant_evt.up_rank     = i_cmd.up_rank;
+      grant_evt.root        = i_cmd.root;
+      grant_evt.dtype       = i_cmd.dtype;
+      grant_evt.op          = i_cmd.op;
+      grant_evt.quota       = quota_t'(i_cmd.quota);
+    end else if (take_hdr) begin
+      grant_evt.kind        = EVT_HDR;
+      grant_evt.port        = hdr_pick;
+      grant_evt.group       = i_hdr[hdr_pick].group;
+      grant_evt.seq         = i_hdr[hdr_pick].seq;
+      grant_evt.rank        = i_hdr[hdr_pick].rank;
+      grant_evt.opcode      = i_hdr[hdr_pick].opcode;
+      grant_evt.down        = i_hdr[hdr_pick].down;
+      grant_evt.dtype       = i_hdr[hdr_pick].dtype;
+      grant_evt.op          = i_hdr[hdr_pick].op;
+      grant_evt.flags       = i_hdr[hdr_pick].flags;
+      grant_evt.elem_count  = i_hdr[hdr_pick].elem_count;
+      grant_evt.nack_reason = i_hdr[hdr_pick].nack_reason;
+      grant_emit            = i_hdr[hdr_pick].opcode == OPC_ABORT ? emit_t'(2) : emit_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_r      <= '0;
+      in_flight_r <= '0;
+    end else begin
+      emit_r      <= {emit_r[FLIGHT-2:0], grant_emit};
+      in_flight_r <= in_flight_r + room_t'(grant_emit) - room_t'(emit_r[FLIGHT-1]);
+    end
+  end
+
+  // ============================================================================
+  // P1 context read
+  // ============================================================================
+
+  logic                                     p1_valid_r;
+  evt_t                                     p1_evt_r;
+  logic       [BYTES-1:0][BYTE_COUNT_W-1:0] p1_byte_count;
+  ctx_entry_t                               ctx_rdata;
+  logic                                     ctx_write;
+  group_t                                   ctx_write_group;
+  ctx_entry_t                               ctx_write_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) p1_valid_r <= 1'b0;
+    else p1_valid_r <= grant;
+    p1_evt_r <= grant_evt;
+  end
+
+  assign ctx_write       = sweep_r || (i_wb_valid && i_wb.ctx_write);
+  assign ctx_write_group = sweep_r ? sweep_group_r : i_wb.group;
+  assign ctx_write_data  = sweep_r ? ctx_entry_t'('0) : i_wb.ctx;
+
+  inr_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH($bits(ctx_entry_t))
+  ) u_ctx_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (p1_valid_r),
+      .i_rd_addr(p1_evt_r.group),
+      .o_rd_data(ctx_rdata),
+      .i_wr_en  (ctx_write),
+      .i_wr_addr(ctx_write_group),
+      .i_wr_data(ctx_write_data)
+  );
+
+  // Children popcount of a create, first half
+  always_comb begin
+    for (int index = 0; index < BYTES; index++) begin
+      p1_byte_count[index] = '0;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        p1_byte_count[index] = p1_byte_count[index]
+            + BYTE_COUNT_W'(p1_evt_r.children[8*index+bit_index]);
+      end
+    end
+  end
+
+  // ============================================================================
+  // P2 context data
+  // ============================================================================
+
+  logic                                     p2_valid_r;
+  evt_t                                     p2_evt_r;
+  logic       [BYTES-1:0][BYTE_COUNT_W-1:0] p2_byte_count_r;
+  logic                                     last_write_r;
+  group_t                                   last_group_r;
+  ctx_entry_t                               last_ctx_r;
+  ctx_entry_t                               p2_ctx;
+  evt_t                                     p2_evt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r   <= 1'b0;
+      last_write_r <= 1'b0;
+    end else begin
+      p2_valid_r   <= p1_valid_r;
+      last_write_r <= i_wb_valid && i_wb.ctx_write;
+    end
+    p2_evt_r        <= p1_evt_r;
+    p2_byte_count_r <= p1_byte_count;
+    last_group_r    <= i_wb.group;
+    last_ctx_r      <= i_wb.ctx;
+  end
+
+  // The RAM read missed the write of the cycle it was issued in and the
+  // write of this cycle
+  always_comb begin
+    p2_ctx = ctx_rdata;
+    if (last_write_r && last_group_r == p2_evt_r.group) p2_ctx = last_ctx_r;
+    if (i_wb_valid && i_wb.ctx_write && i_wb.group == p2_evt_r.group) p2_ctx = i_wb.ctx;
+  end
+
+  // Children popcount of a create, second half
+  always_comb begin
+    p2_evt             = p2_evt_r;
+    p2_evt.child_count = '0;
+    for (int index = 0; index < BYTES; index++) begin
+      p2_evt.child_count = p2_evt.child_count + child_count_t'(p2_byte_count_r[index]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_pipe_valid <= 1'b0;
+    else o_pipe_valid <= p2_valid_r;
+    o_pipe <= '{evt: p2_evt, ctx: p2_ctx};
+  end
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {take_release, take_done, take_owned, take_timer, take_cmd, o_hdr_ready}
+  ));
+
+  a_hdr_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hdr_ready & ~i_hdr_valid) == '0);
+
+  a_release_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wb_valid && i_wb.release_slot |-> release_push_ready);
+
+  a_no_grant_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !grant && !i_wb_valid);
+
+  a_timer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_timer |-> room >= timer_need);
+
+  function automatic room_t emit_sum(input emit_t [FLIGHT-1:0] emits);
+    room_t sum = '0;
+    for (int stage = 0; stage < FLIGHT; stage++) sum = sum + room_t'(emits[stage]);
+    return sum;
+  endfunction
+
+  a_in_flight_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r == emit_sum(emit_r));
+
+  // Sources hold an event until it is granted
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid && !o_done_ready |=> i_done_valid && $stable(
+      i_done
+  ));
+
+  a_owned_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_owned_evt_valid && !o_owned_evt_ready |=> i_owned_evt_valid && $stable(
+      i_owned_evt
+  ));
+
+  a_timer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_timer_valid && !o_timer_ready |=> i_timer_valid && $stable(
+      i_timer
+  ));
+
+  a_cmd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_hdr_assert
+    a_hdr_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hdr_valid[port] && !o_hdr_ready[port] |=> i_hdr_valid[port] && $stable(
+        i_hdr[port]
+    ));
+  end
+
+  c_release_backlog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) release_level > 1);
+`endif
+
+endmodule

@@ -1,0 +1,258 @@
+// ==============================================================================
+// inr_pipe_pkg.sv : event pipeline stage types
+// ==============================================================================
+
+package inr_pipe_pkg;
+
+  import inr_pkg::*;
+
+  // ============================================================================
+  // Sizes
+  // ============================================================================
+
+  localparam int INGRESS_W = $clog2(PORTS);
+  localparam int QUOTA_W = SLOT_W + 1;
+  localparam int SENDS_W = 6;
+  localparam int EMIT_W = 2;
+  localparam int CTRL_COUNT_W = $clog2(CTRL_QUEUE_DEPTH) + 1;
+
+  // Free slots offered to the decision stage, one per decision still ahead
+  localparam int CANDIDATES = 3;
+
+  typedef logic [QUOTA_W-1:0] quota_t;
+  typedef logic [SENDS_W-1:0] sends_t;
+  typedef logic [EMIT_W-1:0] emit_t;
+  typedef logic [CTRL_COUNT_W-1:0] ctrl_count_t;
+  typedef logic [INGRESS_W-1:0] ingress_t;
+
+  // ============================================================================
+  // Table entries
+  // ============================================================================
+
+  typedef enum logic [2:0] {
+    ENTRY_IDLE     = 3'd0,
+    ENTRY_COLLECT  = 3'd1,
+    ENTRY_UPWAIT   = 3'd2,
+    ENTRY_RETAIN   = 3'd3,
+    ENTRY_ABORTED  = 3'd4,
+    ENTRY_RELEASED = 3'd5
+  } entry_state_e;
+
+  typedef struct packed {
+    entry_state_e state;
+    slot_t        slot;
+  } window_entry_t;
+
+  // Group context, one per group
+  typedef struct packed {
+    group_state_e               state;
+    logic                       closed;
+    rank_mask_t                 children;
+    child_count_t               child_count;
+    rank_t                      parent_port;
+    rank_t                      up_rank;
+    logic                       root;
+    dtype_e                     dtype;
+    op_e                        op;
+    quota_t                     quota;
+    quota_t                     own_left;
+    quota_t                     shared_held;
+    seq_t                       base;
+    window_entry_t [WINDOW-1:0] entries;
+  } ctx_entry_t;
+
+  // Operation tracking, one per slot
+  typedef struct packed {
+    group_t       group;
+    seq_t         seq;
+    gen_t         gen;
+    rank_mask_t   bitmap;
+    child_count_t arrived;
+    elem_count_t  elem_count;
+    logic         data_complete;
+    flags_t       flags;
+    logic         poison;
+    sends_t       sends;
+    logic         free_pending;
+  } track_entry_t;
+
+  typedef struct packed {
+    slot_t slot;
+    gen_t  gen;
+  } slot_gen_t;
+
+  // ============================================================================
+  // Events
+  // ============================================================================
+
+  typedef enum logic [2:0] {
+    EVT_RELEASE = 3'd0,
+    EVT_DONE    = 3'd1,
+    EVT_SLOT    = 3'd2,
+    EVT_TIMER   = 3'd3,
+    EVT_CMD     = 3'd4,
+    EVT_HDR     = 3'd5
+  } evt_kind_e;
+
+  // One event of any source. Header, send-done, slot-event, timer and command
+  // fields share group, seq, slot, gen, dtype, op and flags.
+  typedef struct packed {
+    evt_kind_e      kind;
+    ingress_t       port;
+    group_t         group;
+    seq_t           seq;
+    slot_t          slot;
+    gen_t           gen;
+    rank_t          rank;
+    opcode_e        opcode;
+    logic           down;
+    dtype_e         dtype;
+    op_e            op;
+    flags_t         flags;
+    elem_count_t    elem_count;
+    nack_reason_e   nack_reason;
+    send_kind_e     send_kind;
+    logic           sent;
+    logic           poisoned;
+    slot_evt_kind_e slot_evt;
+    timer_kind_e    timer;
+    cmd_kind_e      cmd;
+    rank_mask_t     children;
+    child_count_t   child_count;
+    rank_t          parent_port;
+    rank_t          up_rank;
+    logic           root;
+    quota_t         quota;
+  } evt_t;
+
+  // ============================================================================
+  // Stage interfaces
+  // ============================================================================
+
+  // Context stage to slot stage
+  typedef struct packed {
+    evt_t       evt;
+    ctx_entry_t ctx;
+  } pipe_ctx_t;
+
+  // Slot stage to track stage. cand[0] is the head of the free list after
+  // the allocation that inr_slot sees in the same cycle.
+  typedef struct packed {
+    evt_t                       evt;
+    ctx_entry_t                 ctx;
+    logic [CANDIDATES-1:0]      cand_valid;
+    slot_gen_t [CANDIDATES-1:0] cand;
+  } pipe_slot_t;
+
+  // Track stage write-back into the context table, release requests and the
+  // control queue level. ctrl_queued is valid in every cycle.
+  typedef struct packed {
+    logic        ctx_write;
+    group_t      group;
+    ctx_entry_t  ctx;
+    logic        release_slot;
+    slot_t       slot;
+    ctrl_count_t ctrl_queued;
+  } ctx_wb_t;
+
+  // Track stage requests to the slot unit. An allocation pops the head of
+  // the free list and writes the owner table. A free enters the slot into
+  // the return queue with its current generation.
+  typedef struct packed {
+    logic   alloc;
+    logic   free;
+    slot_t  slot;
+    gen_t   gen;
+    group_t group;
+    seq_t   seq;
+  } slot_op_t;
+
+  // ============================================================================
+  // Track stage internals
+  // ============================================================================
+
+  // Header checks that depend only on the group configuration
+  typedef struct packed {
+    logic member;
+    logic root;
+    logic type_ok;
+    logic op_ok;
+  } cfg_check_t;
+
+  // Decision stage input. ctx holds every write but that of the event one
+  // stage ahead, and the window fields are taken against it. same_group and
+  // same_index compare with the event one stage ahead.
+  typedef struct packed {
+    evt_t                      evt;
+    ctx_entry_t                ctx;
+    logic                      same_group;
+    logic                      same_index;
+    logic                      in_window;
+    logic [WINDOW_W-1:0]       position;
+    window_entry_t             entry;
+    window_entry_t             entry4;
+    logic [1:0]                cand_valid;
+    slot_gen_t [1:0]           cand;
+    slot_t                     track_slot;
+    logic [SEQ_W-WINDOW_W-1:0] seq_hi_less;
+    logic [SEQ_W-WINDOW_W-1:0] base_high_next;
+    logic                      dist_window;
+    logic                      dist_older;
+    logic                      dist_far;
+    logic [3:0]                dist_low;
+    cfg_check_t                check;
+    cfg_check_t                check_create;
+  } decide_in_t;
+
+  // Control packet queued toward the egress. with_up adds an ABORT to the
+  // parent after the packet.
+  typedef struct packed {
+    ctrl_pkt_t pkt;
+    logic      with_up;
+    rank_t     parent_port;
+    rank_t     up_rank;
+  } ctrl_entry_t;
+
+  // Decision stage result, held in the write-back stage
+  typedef struct packed {
+    logic                valid;
+    group_t              group;
+    logic                ctx_write;
+    ctx_entry_t          ctx;
+    logic                created;
+    logic                track_write;
+    slot_t               track_slot;
+    track_entry_t        track;
+    logic                alloc;
+    slot_gen_t           alloc_slot;
+    logic [WINDOW_W-1:0] alloc_index;
+    seq_t                alloc_seq;
+    logic                release_valid;
+    slot_t               release_slot;
+    logic                free_valid;
+    slot_gen_t           free_slot;
+    logic                dec_valid;
+    ingress_t            port;
+    decision_t           dec;
+    logic                send_valid;
+    send_req_t           send;
+    logic                ctrl_valid;
+    logic                ctrl_abort;
+    ctrl_entry_t         ctrl;
+    logic                arm_valid;
+    timer_arm_t          arm;
+    logic                fault_valid;
+    fault_t              fault;
+    logic                rsp_valid;
+    cmd_rsp_t            rsp;
+    pipe_count_t         count;
+  } decide_t;
+
+  // Slot event after the owner lookup
+  typedef struct packed {
+    slot_evt_t evt;
+    group_t    group;
+    seq_t      seq;
+  } owned_evt_t;
+
+endpackage

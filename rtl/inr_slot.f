@@ -1,0 +1,7 @@
+inr_pkg.sv
+inr_pipe_pkg.sv
+inr_ram_1r1w.sv
+inr_fifo.sv
+inr_slot_free.sv
+inr_slot_owner.sv
+inr_slot.sv

@@ -1,0 +1,259 @@
+// ==============================================================================
+// inr_slot_free.sv : slot free list and return queue
+// ==============================================================================
+
+module inr_slot_free
+  import inr_pkg::*;
+  import inr_pipe_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_sweep,
+    input  slot_t                       i_sweep_slot,
+    input  logic                        i_alloc,
+    input  slot_t                       i_alloc_slot,
+    input  logic                        i_free,
+    input  slot_gen_t                   i_free_slot,
+    input  logic       [     PORTS-1:0] i_released,
+    input  logic       [     PORTS-1:0] i_delivered,
+    output logic       [CANDIDATES-1:0] o_cand_valid,
+    output slot_gen_t  [CANDIDATES-1:0] o_cand,
+    output logic                        o_free_valid,
+    output slot_free_t                  o_free
+);
+
+  // The ring holds every slot exactly once. Positions from read_r to wait_r
+  // are free, and positions from wait_r to tail_r wait for their delivery
+  // snapshot. The pointers carry one wrap bit.
+  localparam int RING_W = SLOT_W + 1;
+  localparam int DELIVERY_W = 16;
+  localparam int PREFETCH = CANDIDATES + 3;
+  localparam int PREFETCH_W = $clog2(PREFETCH + 1);
+
+  typedef logic [RING_W-1:0] ring_ptr_t;
+  typedef logic [DELIVERY_W-1:0] delivery_t;
+  typedef logic [PREFETCH_W-1:0] prefetch_count_t;
+
+  typedef struct packed {
+    slot_gen_t             slot;
+    delivery_t [PORTS-1:0] released;
+  } return_entry_t;
+
+  // ============================================================================
+  // Delivery counters
+  // ============================================================================
+
+  delivery_t [PORTS-1:0] released_r;
+  delivery_t [PORTS-1:0] released_nxt;
+  delivery_t [PORTS-1:0] delivered_r;
+  delivery_t [PORTS-1:0] delivered_nxt;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      released_nxt[port]  = released_r[port] + delivery_t'(i_released[port]);
+      delivered_nxt[port] = delivered_r[port] + delivery_t'(i_delivered[port]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r  <= '0;
+      delivered_r <= '0;
+    end else begin
+      released_r  <= released_nxt;
+      delivered_r <= delivered_nxt;
+    end
+  end
+
+  // ============================================================================
+  // Ring pointers
+  // ============================================================================
+
+  ring_ptr_t     tail_r;
+  ring_ptr_t     wait_r;
+  ring_ptr_t     wait_nxt;
+  ring_ptr_t     read_r;
+  logic          push;
+  slot_gen_t     push_slot;
+  logic          waiting;
+  logic          advance;
+  logic          issue;
+  return_entry_t head;
+  return_entry_t push_entry;
+
+  assign push = i_sweep | i_free;
+  assign push_slot = i_sweep ?
+      '{slot: i_sweep_slot, gen: '0}
+      : '{slot: i_free_slot.slot, gen: i_free_slot.gen + 1'b1};
+  assign push_entry = '{slot: push_slot, released: released_nxt};
+  assign waiting = tail_r != wait_r;
+
+  // Sweep entries are free at once
+  always_comb begin
+    wait_nxt = wait_r;
+    if (i_sweep || advance) wait_nxt = wait_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+      wait_r <= '0;
+      read_r <= '0;
+    end else begin
+      if (push) tail_r <= tail_r + 1'b1;
+      wait_r <= wait_nxt;
+      if (issue) read_r <= read_r + 1'b1;
+    end
+  end
+
+  // ============================================================================
+  // Return queue head
+  // ============================================================================
+
+  return_entry_t             return_rdata;
+  logic                      head_bypass_r;
+  return_entry_t             head_bypass_data_r;
+  logic          [PORTS-1:0] reached;
+
+  inr_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH($bits(return_entry_t))
+  ) u_return_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(wait_nxt[SLOT_W-1:0]),
+      .o_rd_data(return_rdata),
+      .i_wr_en  (i_free),
+      .i_wr_addr(tail_r[SLOT_W-1:0]),
+      .i_wr_data(push_entry)
+  );
+
+  // The RAM returns old data when the head is written in the cycle it is read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_bypass_r <= 1'b0;
+    end else begin
+      head_bypass_r <= i_free && tail_r[SLOT_W-1:0] == wait_nxt[SLOT_W-1:0];
+    end
+    head_bypass_data_r <= push_entry;
+  end
+
+  assign head = head_bypass_r ? head_bypass_data_r : return_rdata;
+
+  // Serial compare, because a snapshot never runs ahead of the delivered count
+  // by more than the packets outstanding on that ingress
+  delivery_t [PORTS-1:0] ahead;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      ahead[port]   = delivered_r[port] - head.released[port];
+      reached[port] = !ahead[port][DELIVERY_W-1];
+    end
+  end
+
+  assign advance = waiting && (&reached);
+
+  // Banks clear the slot's beat-valid bits on this
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_free_valid <= 1'b0;
+    else o_free_valid <= advance;
+    o_free <= '{slot: head.slot.slot, gen: head.slot.gen};
+  end
+
+  // ============================================================================
+  // Prefetch of free slots
+  // ============================================================================
+
+  slot_gen_t                      ring_rdata;
+  logic                           read_pending_r;
+  slot_gen_t       [PREFETCH-1:0] prefetch_r;
+  slot_gen_t       [PREFETCH-1:0] prefetch_nxt;
+  prefetch_count_t                prefetch_count_r;
+  prefetch_count_t                prefetch_count_nxt;
+  prefetch_count_t                kept;
+
+  inr_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH($bits(slot_gen_t))
+  ) u_ring_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (issue),
+      .i_rd_addr(read_r[SLOT_W-1:0]),
+      .o_rd_data(ring_rdata),
+      .i_wr_en  (push),
+      .i_wr_addr(tail_r[SLOT_W-1:0]),
+      .i_wr_data(push_slot)
+  );
+
+  assign kept = prefetch_count_r - prefetch_count_t'(i_alloc);
+  assign issue = read_r != wait_r
+      && (kept + prefetch_count_t'(read_pending_r)) < prefetch_count_t'(PREFETCH);
+
+  always_comb begin
+    prefetch_nxt = prefetch_r;
+    if (i_alloc) begin
+      for (int index = 0; index < PREFETCH - 1; index++) begin
+        prefetch_nxt[index] = prefetch_r[index+1];
+      end
+    end
+    if (read_pending_r) prefetch_nxt[kept] = ring_rdata;
+    prefetch_count_nxt = kept + prefetch_count_t'(read_pending_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r   <= 1'b0;
+      prefetch_count_r <= '0;
+    end else begin
+      read_pending_r   <= issue;
+      prefetch_count_r <= prefetch_count_nxt;
+    end
+    prefetch_r <= prefetch_nxt;
+  end
+
+  // Candidates skip the allocation applied in this cycle
+  always_comb begin
+    for (int index = 0; index < CANDIDATES; index++) begin
+      o_cand_valid[index] = prefetch_count_t'(index) + prefetch_count_t'(i_alloc)
+          < prefetch_count_r;
+      o_cand[index] = prefetch_r[index+int'(i_alloc)];
+    end
+  end
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  a_alloc_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc |-> prefetch_count_r != '0 && prefetch_r[0].slot == i_alloc_slot);
+
+  a_sweep_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !i_free && !i_alloc);
+
+  a_ring_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      RING_W'(tail_r - wait_r) <= RING_W'(SLOTS) && RING_W'(wait_r - read_r) <= RING_W'(SLOTS)
+      && RING_W'(tail_r - read_r) <= RING_W'(SLOTS));
+
+  a_ring_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> RING_W'(tail_r - read_r) + RING_W'(prefetch_count_r) + RING_W'(read_pending_r)
+      < RING_W'(SLOTS));
+
+  delivery_t [PORTS-1:0] outstanding;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_assert
+    assign outstanding[port] = released_r[port] - delivered_r[port];
+
+    a_outstanding_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !outstanding[port][DELIVERY_W-1]);
+  end
+
+  a_prefetch_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prefetch_count_r <= prefetch_count_t'(PREFETCH));
+`endif
+
+endmodule

@@ -1,0 +1,154 @@
+// ==============================================================================
+// inr_track_ctrl.sv : control packet queue toward the egress
+// ==============================================================================
+
+module inr_track_ctrl
+  import inr_pkg::*;
+  import inr_pipe_pkg::*;
+(
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_valid,
+    input  logic                                     i_abort,
+    input  ctrl_entry_t                              i_entry,
+    input  logic        [$clog2(CTRL_QUEUE_DEPTH):0] i_ctrl_free,
+    output logic                                     o_pushed,
+    output logic                                     o_dropped,
+    output ctrl_count_t                              o_queued,
+    output logic                                     o_ctrl_valid,
+    output ctrl_pkt_t                                o_ctrl
+);
+
+  localparam int ROOM_W = CTRL_COUNT_W + 2;
+  localparam int DEBT_W = 3;
+
+  typedef logic signed [ROOM_W-1:0] room_t;
+  typedef logic [DEBT_W-1:0] debt_t;
+
+  // ============================================================================
+  // Room
+  // ============================================================================
+
+  // i_ctrl_free lags a packet sent to the egress by at most one cycle, and a
+  // packet still in this queue is counted here until it is sent
+  ctrl_count_t queued_r;
+  room_t       room;
+  logic        first_fits;
+  logic        up_fits;
+  ctrl_entry_t push_entry;
+  debt_t       drops;
+
+  assign room = room_t'(i_ctrl_free) - room_t'(queued_r);
+
+  always_comb begin
+    if (i_abort) begin
+      first_fits = room >= room_t'(1);
+      up_fits    = room >= room_t'(2);
+    end else begin
+      first_fits = room >= room_t'(1 + CTRL_ABORT_RESERVE);
+      up_fits    = 1'b0;
+    end
+
+    push_entry         = i_entry;
+    push_entry.with_up = i_entry.with_up && up_fits;
+
+    drops              = '0;
+    if (i_valid && !first_fits) drops = debt_t'(1) + debt_t'(i_entry.with_up);
+    else if (i_valid && i_entry.with_up && !up_fits) drops = debt_t'(1);
+  end
+
+  assign o_pushed = i_valid && first_fits;
+
+  // ============================================================================
+  // Queue
+  // ============================================================================
+
+  logic                                         head_valid;
+  logic                                         pop;
+  logic                                         push_ready;
+  ctrl_entry_t                                  head;
+  logic                                         up_half_r;
+  logic        [$clog2(CTRL_QUEUE_DEPTH+1)-1:0] entries;
+
+  inr_fifo #(
+      .DEPTH(CTRL_QUEUE_DEPTH),
+      .T    (ctrl_entry_t)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_pushed),
+      .o_ready(push_ready),
+      .i_data (push_entry),
+      .o_valid(head_valid),
+      .i_ready(pop),
+      .o_data (head),
+      .o_count(entries)
+  );
+
+  // A pair leaves as the ABORT down and then the ABORT to the parent
+  assign pop = head_valid && (!head.with_up || up_half_r);
+
+  always_comb begin
+    o_ctrl = head.pkt;
+    if (up_half_r) begin
+      o_ctrl.down      = 1'b0;
+      o_ctrl.multicast = 1'b0;
+      o_ctrl.dest      = rank_mask_t'(head.parent_port);
+      o_ctrl.rank      = head.up_rank;
+    end
+  end
+
+  assign o_ctrl_valid = head_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_half_r <= 1'b0;
+      queued_r  <= '0;
+    end else begin
+      if (head_valid && head.with_up) up_half_r <= !up_half_r;
+      queued_r <= queued_r + ctrl_count_t'(o_pushed) + ctrl_count_t'(o_pushed && push_entry.with_up)
+          - ctrl_count_t'(head_valid);
+    end
+  end
+
+  assign o_queued = queued_r;
+
+  // ============================================================================
+  // Drop counter pulses
+  // ============================================================================
+
+  // An event can drop two packets, and the counter input takes one a cycle
+  debt_t debt_r;
+  debt_t debt_sum;
+
+  assign debt_sum  = debt_r + drops;
+  assign o_dropped = debt_sum != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) debt_r <= '0;
+    else debt_r <= debt_sum - debt_t'(o_dropped);
+  end
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pushed |-> push_ready);
+
+  a_egress_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_t'(i_ctrl_free) >= room_t'(queued_r) - room_t'(o_ctrl_valid));
+
+  a_entries_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_count_t'(entries) <= queued_r);
+
+  a_pair_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_entry.with_up |-> i_abort);
+
+  a_debt_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r < debt_t'(4));
+`endif
+
+endmodule

@@ -1,0 +1,734 @@
+// ==============================================================================
+// inr_track_decide.sv : event decision over context and track entry
+// ==============================================================================
+
+module inr_track_decide
+  import inr_pkg::*;
+  import inr_pipe_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_valid,
+    input  decide_in_t   i_in,
+    input  track_entry_t i_track_rdata,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the write-back fields of the last decision feed the next one
+    input  decide_t      i_last,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         i_prev_track_write,
+    input  slot_t        i_prev_track_slot,
+    input  track_entry_t i_prev_track,
+    input  quota_t       i_unreserved,
+    output decide_t      o_out,
+    output quota_t       o_unreserved
+);
+
+  localparam logic [SEQ_W-1:0] CLOSED_MARKER = 16'd1;
+
+  // ============================================================================
+  // Helpers
+  // ============================================================================
+
+  function automatic logic holds_slot(input entry_state_e state);
+    return state inside {ENTRY_COLLECT, ENTRY_UPWAIT, ENTRY_RETAIN};
+  endfunction
+
+  function automatic dtype_e accumulation_type(input dtype_e dtype);
+    return is_int_type(dtype) ? DT_INT32 : DT_FP32;
+  endfunction
+
+  function automatic rank_mask_t port_dest(input rank_t port);
+    return rank_mask_t'(port);
+  endfunction
+
+  // ============================================================================
+  // Newest context and track entry
+  // ============================================================================
+
+  evt_t                        e;
+  logic                        same_group;
+  logic                        created_now;
+  ctx_entry_t                  c;
+  cfg_check_t                  check;
+  logic         [WINDOW_W-1:0] index;
+  logic         [WINDOW_W-1:0] index4;
+  logic                        alloc_hit;
+  slot_t                       slot;
+  logic                        hit_last;
+  logic                        hit_prev;
+  track_entry_t                t;
+
+  // Comparisons against the last event were made a stage earlier, so only
+  // the selects sit between its registered result and this decision
+  assign e = i_in.evt;
+  assign same_group = i_in.same_group;
+  assign created_now = same_group && i_last.created;
+  assign c = same_group ? i_last.ctx : i_in.ctx;
+  assign check = created_now ? i_in.check_create : i_in.check;
+  assign index = e.seq[WINDOW_W-1:0];
+  assign index4 = index ^ WINDOW_W'(WINDOW / 2);
+
+  // A slot that the last event allocated is not yet in i_in.ctx
+  assign alloc_hit = e.kind == EVT_HDR && same_group && i_in.same_index && i_last.alloc;
+  assign slot = alloc_hit ? i_last.alloc_slot.slot : i_in.track_slot;
+  assign hit_last = i_last.valid && i_last.track_write
+      && (alloc_hit || i_last.track_slot == i_in.track_slot);
+  assign hit_prev = i_prev_track_write && i_prev_track_slot == i_in.track_slot;
+
+  always_comb begin
+    if (hit_last) t = i_last.track;
+    else if (hit_prev) t = i_prev_track;
+    else t = i_track_rdata;
+  end
+
+  // ============================================================================
+  // Window position
+  // ============================================================================
+
+  logic          [WINDOW_W-1:0] last_low;
+  logic                         last_in_window;
+  logic          [         3:0] advance;
+  logic                         in_window;
+  logic                         older;
+  logic                         has_prev4;
+  window_entry_t                entry;
+  window_entry_t                entry4;
+
+  assign last_low = i_last.ctx.base[WINDOW_W-1:0];
+
+  // Equality against the base, so no subtraction sits in the loop
+  always_comb begin
+    if (index >= last_low) begin
+      last_in_window = e.seq[SEQ_W-1:WINDOW_W] == i_last.ctx.base[SEQ_W-1:WINDOW_W];
+    end else begin
+      last_in_window = i_in.seq_hi_less == i_last.ctx.base[SEQ_W-1:WINDOW_W];
+    end
+  end
+
+  assign in_window = same_group ? last_in_window : i_in.in_window;
+  assign entry     = same_group ? i_last.ctx.entries[index] : i_in.entry;
+  assign entry4    = same_group ? i_last.ctx.entries[index4] : i_in.entry4;
+
+  // The position of s - 4 is taken before the last event. If that event moved
+  // the base past s - 4, the entry it points at belongs to s + 4, which was
+  // past the window until then and so is still IDLE.
+  assign has_prev4 = in_window && i_in.position[WINDOW_W-1];
+
+  // The last event can have advanced the base by up to eight since the
+  // distance was taken
+  assign advance   = same_group ? i_last.ctx.base[3:0] - i_in.ctx.base[3:0] : 4'd0;
+
+  always_comb begin
+    if (created_now) older = e.seq[SEQ_W-1];
+    else
+      older = i_in.dist_window || (i_in.dist_older && !(i_in.dist_far && i_in.dist_low < advance));
+    older = older && !in_window;
+  end
+
+  // ============================================================================
+  // Decision
+  // ============================================================================
+
+  ctx_entry_t   nc;
+  track_entry_t nt;
+  quota_t       unreserved;
+  decide_t      out;
+  logic         exists;
+  logic         is_data;
+  logic         count_ok;
+  logic         candidate;
+  logic         free_entry;
+  logic         free_prev4;
+  logic         accept;
+  child_count_t arrived;
+  rank_t        down_rank;
+  logic         abort_now;
+  logic         abort_up;
+  fault_kind_e  abort_fault;
+
+  always_comb begin
+    nc = c;
+    nt = t;
+    unreserved = i_unreserved;
+    out = '0;
+    free_entry = 1'b0;
+    free_prev4 = 1'b0;
+    accept = 1'b0;
+    abort_now = 1'b0;
+    abort_up = 1'b0;
+    abort_fault = FAULT_ABORT_RECEIVED;
+    arrived = t.arrived;
+
+    exists = c.state != GROUP_FREE;
+    is_data = e.opcode inside {OPC_CONTRIBUTION, OPC_RESULT};
+    count_ok = !(in_window && holds_slot(entry.state)) || e.elem_count == t.elem_count;
+    candidate = i_last.valid && i_last.alloc;
+    down_rank = c.root ? '0 : c.up_rank;
+
+    out.valid = i_valid;
+    out.group = e.group;
+    out.ctx_write = e.kind != EVT_RELEASE;
+    out.track_slot = slot;
+    out.port = e.port;
+    out.dec_valid = e.kind == EVT_HDR;
+    out.dec.action = DEC_DROP;
+    out.alloc_index = index;
+    out.alloc_seq = e.seq;
+
+    // Fault record fields of the event
+    out.fault.group = e.group;
+    out.fault.seq = e.seq;
+    out.fault.rank = e.kind == EVT_HDR ? e.rank : '0;
+
+    // Control packet fields shared by every kind
+    out.ctrl.pkt.group = e.group;
+    out.ctrl.pkt.seq = e.seq;
+    out.ctrl.pkt.dtype = c.dtype;
+    out.ctrl.pkt.op = c.op;
+    out.ctrl.parent_port = c.parent_port;
+    out.ctrl.up_rank = c.up_rank;
+    out.ctrl.pkt.nack_reason = NACK_NONE;
+
+    // Reply to the sender of a packet, which is the parent for a downward one
+    out.ctrl.pkt.down = !e.down;
+    out.ctrl.pkt.rank = e.down ? c.up_rank : down_rank;
+    out.ctrl.pkt.dest = e.down ? port_dest(c.parent_port) : port_dest(e.rank);
+
+    // Send fields shared by every kind
+    out.send.group = e.group;
+    out.send.seq = e.seq;
+    out.send.op = c.op;
+    out.send.slot = slot;
+    out.send.gen = t.gen;
+    out.send.elem_count = t.elem_count;
+
+    unique case (e.kind)
+
+      // ------------------------------------------------------------------------
+      // Headers
+      // ------------------------------------------------------------------------
+      EVT_HDR: begin
+        if (!exists || (!e.down && !check.member) || (e.down && check.root)) begin
+          out.fault_valid = 1'b1;
+          out.fault.kind = FAULT_HDR_MEMBERSHIP;
+          out.count.membership = 1'b1;
+        end else if (is_data && !check.type_ok) begin
+          out.fault_valid = 1'b1;
+          out.fault.kind  = FAULT_HDR_TYPE;
+          out.count.dtype = 1'b1;
+        end else if (is_data && !check.op_ok) begin
+          out.fault_valid = 1'b1;
+          out.fault.kind = FAULT_HDR_OPERATOR;
+          out.count.op = 1'b1;
+        end else if (is_data && !count_ok) begin
+          out.fault_valid = 1'b1;
+          out.fault.kind = FAULT_COUNT_MISMATCH;
+          out.count.count_mismatch = 1'b1;
+        end else if (c.state == GROUP_CLOSING && c.closed) begin
+          out.ctrl_valid = 1'b1;
+          out.ctrl.pkt.opcode = OPC_NACK;
+          out.ctrl.pkt.nack_reason = NACK_STALE;
+          out.fault_valid = 1'b1;
+          out.fault.kind = FAULT_STALE;
+        end else begin
+          unique case (e.opcode)
+            OPC_CONTRIBUTION: begin
+              if (e.down) begin
+                out.count.unexpected = 1'b1;
+              end else if (!in_window) begin
+                out.ctrl_valid = 1'b1;
+                out.ctrl.pkt.opcode = OPC_NACK;
+                out.ctrl.pkt.nack_reason = older ? NACK_STALE : NACK_WINDOW;
+                out.fault_valid = older;
+                out.fault.kind = FAULT_STALE;
+              end else begin
+                unique case (entry.state)
+                  ENTRY_IDLE: begin
+                    if (c.state == GROUP_CLOSING) begin
+                      out.ctrl_valid = 1'b1;
+                      out.ctrl.pkt.opcode = OPC_NACK;
+                      out.ctrl.pkt.nack_reason = NACK_STALE;
+                      out.fault_valid = 1'b1;
+                      out.fault.kind = FAULT_STALE;
+                    end else if ((c.own_left != '0 || unreserved != '0)
+                                 && i_in.cand_valid[candidate]) begin
+                      out.alloc = 1'b1;
+                      out.alloc_slot = i_in.cand[candidate];
+                      nc.entries[index] = '{
+                          state: ENTRY_COLLECT,
+                          slot: i_in.cand[candidate].slot
+                      };
+                      nt = '0;
+                      nt.group = e.group;
+                      nt.seq = e.seq;
+                      nt.gen = i_in.cand[candidate].gen;
+                      nt.elem_count = e.elem_count;
+                      arrived = '0;
+                      accept = 1'b1;
+                    end else begin
+                      out.ctrl_valid = 1'b1;
+                      out.ctrl.pkt.opcode = OPC_NACK;
+                      out.ctrl.pkt.nack_reason = NACK_NO_SLOT;
+                    end
+                  end
+                  ENTRY_COLLECT: begin
+                    if (t.bitmap[e.rank]) out.count.duplicate = 1'b1;
+                    else accept = 1'b1;
+                  end
+                  ENTRY_UPWAIT: out.count.duplicate = 1'b1;
+                  ENTRY_RETAIN: begin
+                    if (!t.data_complete) begin
+                      out.count.duplicate = 1'b1;
+                    end else if (t.poison) begin
+                      out.ctrl_valid = 1'b1;
+                      out.ctrl_abort = 1'b1;
+                      out.ctrl.pkt.opcode = OPC_ABORT;
+                      out.fault_valid = 1'b1;
+                      out.fault.kind = FAULT_POISONED_RETAIN;
+                      out.fault.slot = entry.slot;
+                    end else begin
+                      out.send_valid = 1'b1;
+                      out.send.kind = SEND_REPLAY;
+                      out.send.dtype = c.dtype;
+                      out.send.rank = down_rank;
+                      out.send.dest = port_dest(e.rank);
+                      out.send.flags = t.flags;
+                      nt.sends = t.sends + 1'b1;
+                      out.track_write = 1'b1;
+                      out.count.replay = 1'b1;
+                    end
+                  end
+                  ENTRY_ABORTED: begin
+                    out.ctrl_valid = 1'b1;
+                    out.ctrl_abort = 1'b1;
+                    out.ctrl.pkt.opcode = OPC_ABORT;
+                  end
+                  default: begin
+                    out.ctrl_valid = 1'b1;
+                    out.ctrl.pkt.opcode = OPC_NACK;
+                    out.ctrl.pkt.nack_reason = NACK_STALE;
+                    out.fault_valid = 1'b1;
+                    out.fault.kind = FAULT_STALE;
+                  end
+                endcase
+              end
+            end
+
+            OPC_RESULT: begin
+              if (e.down && in_window && entry.state == ENTRY_UPWAIT) begin
+                out.dec = '{
+                    action: DEC_STORE,
+                    slot: slot,
+                    gen: t.gen,
+                    child_count: c.child_count
+                };
+                out.send_valid = 1'b1;
+                out.send.kind = SEND_RESULT_MCAST;
+                out.send.dtype = c.dtype;
+                out.send.rank = down_rank;
+                out.send.multicast = 1'b1;
+                out.send.dest = c.children;
+                out.send.flags = e.flags;
+                nc.entries[index].state = ENTRY_RETAIN;
+                nt.flags = e.flags;
+                nt.data_complete = 1'b0;
+                nt.sends = t.sends + 1'b1;
+                out.track_write = 1'b1;
+                out.arm_valid = 1'b1;
+                out.arm = '{
+                    kind: TIMER_RETENTION,
+                    per_group: 1'b0,
+                    slot: slot,
+                    gen: t.gen,
+                    group: e.group,
+                    seq: e.seq,
+                    disarm: 1'b0
+                };
+              end else begin
+                out.count.unexpected = 1'b1;
+              end
+            end
+
+            OPC_RETX_REQUEST: begin
+              if (!e.down) begin
+                out.count.unexpected = 1'b1;
+              end else if (in_window && entry.state == ENTRY_UPWAIT && t.data_complete) begin
+                out.send_valid = 1'b1;
+                out.send.kind = SEND_RESEND;
+                out.send.dtype = accumulation_type(c.dtype);
+                out.send.rank = c.up_rank;
+                out.send.dest = port_dest(c.parent_port);
+                nt.sends = t.sends + 1'b1;
+                out.track_write = 1'b1;
+                out.count.resend = 1'b1;
+              end else if (in_window && entry.state == ENTRY_IDLE) begin
+                out.ctrl_valid = 1'b1;
+                out.ctrl.pkt.opcode = OPC_RETX_REQUEST;
+                out.ctrl.pkt.down = 1'b1;
+                out.ctrl.pkt.rank = down_rank;
+                out.ctrl.pkt.multicast = 1'b1;
+                out.ctrl.pkt.dest = c.children;
+              end else begin
+                out.count.unexpected = 1'b1;
+              end
+            end
+
+            // No slot or window reasons wait for the next retry
+            OPC_NACK: begin
+              if (e.down && in_window && entry.state == ENTRY_UPWAIT) begin
+                if (e.nack_reason == NACK_STALE) begin
+                  abort_now   = 1'b1;
+                  abort_fault = FAULT_ABORT_RECEIVED;
+                end
+              end else begin
+                out.count.unexpected = 1'b1;
+              end
+            end
+
+            OPC_ABORT: begin
+              if (in_window && entry.state inside {ENTRY_IDLE, ENTRY_COLLECT, ENTRY_UPWAIT}) begin
+                abort_now = 1'b1;
+                abort_up = !e.down;
+                abort_fault = FAULT_ABORT_RECEIVED;
+              end else begin
+                out.count.unexpected = 1'b1;
+              end
+            end
+
+            default: out.count.unexpected = 1'b1;
+          endcase
+        end
+      end
+
+      // ------------------------------------------------------------------------
+      // Send-done
+      // ------------------------------------------------------------------------
+      EVT_DONE: begin
+        out.track_write = 1'b1;
+        nt.sends = t.sends - 1'b1;
+        if (nt.sends == '0 && t.free_pending) begin
+          out.free_valid  = 1'b1;
+          out.free_slot   = '{slot: slot, gen: t.gen};
+          nt.free_pending = 1'b0;
+        end
+
+        if (exists && in_window && entry.slot == e.slot && t.gen == e.gen
+            && ((e.send_kind == SEND_UP_PARTIAL && entry.state == ENTRY_UPWAIT)
+             || (e.send_kind inside {SEND_ROOT_MCAST, SEND_RESULT_MCAST}
+                 && entry.state == ENTRY_RETAIN))) begin
+          if (e.poisoned) begin
+            abort_now = 1'b1;
+            abort_up = entry.state != ENTRY_RETAIN;
+            abort_fault = FAULT_POISON;
+          end else if (e.sent) begin
+            nt.data_complete = 1'b1;
+            if (e.send_kind == SEND_ROOT_MCAST) nt.flags = e.flags;
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------------
+      // Truncation and memory errors
+      // ------------------------------------------------------------------------
+      EVT_SLOT: begin
+        if (exists && in_window && holds_slot(
+                entry.state
+            ) && entry.slot == e.slot && t.gen == e.gen) begin
+          if (entry.state == ENTRY_RETAIN) begin
+            if (e.slot_evt == SLOT_EVT_TRUNCATED) begin
+              out.fault_valid = 1'b1;
+              out.fault.kind  = FAULT_TRUNCATED;
+              out.fault.slot  = e.slot;
+            end else begin
+              nt.poison = 1'b1;
+              out.track_write = 1'b1;
+            end
+          end else begin
+            abort_now = 1'b1;
+            abort_up = 1'b1;
+            abort_fault = e.slot_evt == SLOT_EVT_TRUNCATED ? FAULT_TRUNCATED : FAULT_POISON;
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------------
+      // Timers
+      // ------------------------------------------------------------------------
+      EVT_TIMER: begin
+        if (e.timer == TIMER_RETENTION) begin
+          if (exists && in_window && entry.state == ENTRY_RETAIN && entry.slot == e.slot
+              && t.gen == e.gen) begin
+            nc.entries[index].state = ENTRY_RELEASED;
+            free_entry = 1'b1;
+          end
+        end else if (e.timer == TIMER_GROUP && exists) begin
+          if (e.seq == CLOSED_MARKER) begin
+            if (c.state == GROUP_CLOSING && c.closed) begin
+              nc.state   = GROUP_FREE;
+              unreserved = unreserved + c.quota;
+            end
+          end else begin
+            for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+              if (c.entries[slot_index].state == ENTRY_ABORTED) begin
+                nc.entries[slot_index].state = ENTRY_RELEASED;
+              end
+            end
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------------
+      // Group commands
+      // ------------------------------------------------------------------------
+      EVT_CMD: begin
+        out.rsp_valid  = 1'b1;
+        out.rsp.status = CMD_OK;
+        unique case (e.cmd)
+          CMD_CREATE: begin
+            if (c.state == GROUP_ACTIVE) begin
+              out.rsp.status = CMD_EXISTS;
+            end else if (c.state == GROUP_CLOSING) begin
+              out.rsp.status = CMD_CLOSING;
+            end else if (e.children == '0) begin
+              out.rsp.status = CMD_BAD_CONFIG;
+            end else if (e.quota > unreserved) begin
+              out.rsp.status = CMD_NO_QUOTA;
+            end else begin
+              nc = '0;
+              nc.state = GROUP_ACTIVE;
+              nc.children = e.children;
+              nc.child_count = e.child_count;
+              nc.parent_port = e.parent_port;
+              nc.up_rank = e.up_rank;
+              nc.root = e.root;
+              nc.dtype = e.dtype;
+              nc.op = e.op;
+              nc.quota = e.quota;
+              nc.own_left = e.quota;
+              unreserved = unreserved - e.quota;
+              out.created = 1'b1;
+            end
+          end
+          CMD_DESTROY: begin
+            if (c.state == GROUP_ACTIVE) nc.state = GROUP_CLOSING;
+            else if (c.state == GROUP_CLOSING) out.rsp.status = CMD_CLOSING;
+            else out.rsp.status = CMD_NOT_FOUND;
+          end
+          default: ;
+        endcase
+      end
+
+      // ------------------------------------------------------------------------
+      // Slot release after the operation let go of it
+      // ------------------------------------------------------------------------
+      EVT_RELEASE: begin
+        out.track_write = 1'b1;
+        if (t.sends == '0) begin
+          out.free_valid  = 1'b1;
+          out.free_slot   = '{slot: slot, gen: t.gen};
+          nt.free_pending = 1'b0;
+        end else begin
+          nt.free_pending = 1'b1;
+        end
+        out.arm_valid = 1'b1;
+        out.arm = '{
+            kind: TIMER_RETENTION,
+            per_group: 1'b0,
+            slot: slot,
+            gen: t.gen,
+            group: '0,
+            seq: '0,
+            disarm: 1'b1
+        };
+      end
+
+      default: ;
+    endcase
+
+    // --------------------------------------------------------------------------
+    // Accepted contribution and completion
+    // --------------------------------------------------------------------------
+    if (accept) begin
+      out.dec = '{
+          action: DEC_MERGE,
+          slot: nc.entries[index].slot,
+          gen: nt.gen,
+          child_count: c.child_count
+      };
+      nt.bitmap[e.rank] = 1'b1;
+      nt.arrived = arrived + 1'b1;
+      out.track_write = 1'b1;
+      out.track_slot = nc.entries[index].slot;
+
+      if (arrived + 1'b1 == c.child_count) begin
+        nt.data_complete = 1'b0;
+        nt.sends = nt.sends + 1'b1;
+        out.send_valid = 1'b1;
+        out.send.slot = nc.entries[index].slot;
+        out.send.gen = nt.gen;
+        out.send.elem_count = nt.elem_count;
+        if (c.root) begin
+          nc.entries[index].state = ENTRY_RETAIN;
+          out.send.kind = SEND_ROOT_MCAST;
+          out.send.dtype = c.dtype;
+          out.send.rank = '0;
+          out.send.multicast = 1'b1;
+          out.send.dest = c.children;
+          out.arm_valid = 1'b1;
+          out.arm = '{
+              kind: TIMER_RETENTION,
+              per_group: 1'b0,
+              slot: nc.entries[index].slot,
+              gen: nt.gen,
+              group: e.group,
+              seq: e.seq,
+              disarm: 1'b0
+          };
+        end else begin
+          nc.entries[index].state = ENTRY_UPWAIT;
+          out.send.kind = SEND_UP_PARTIAL;
+          out.send.dtype = accumulation_type(c.dtype);
+          out.send.rank = c.up_rank;
+          out.send.dest = port_dest(c.parent_port);
+        end
+
+        // Every child has now proven receipt of the result of s - 4
+        if (has_prev4 && entry4.state inside {ENTRY_RETAIN, ENTRY_ABORTED}) begin
+          nc.entries[index4].state = ENTRY_RELEASED;
+          free_prev4 = entry4.state == ENTRY_RETAIN;
+        end
+      end
+    end
+
+    // --------------------------------------------------------------------------
+    // Abort of the event's operation
+    // --------------------------------------------------------------------------
+    if (abort_now) begin
+      free_entry = holds_slot(entry.state);
+      nc.entries[index].state = ENTRY_ABORTED;
+      out.ctrl_valid = 1'b1;
+      out.ctrl_abort = 1'b1;
+      out.ctrl.pkt.opcode = OPC_ABORT;
+      out.ctrl.pkt.down = 1'b1;
+      out.ctrl.pkt.rank = down_rank;
+      out.ctrl.pkt.multicast = 1'b1;
+      out.ctrl.pkt.dest = c.children;
+      out.ctrl.with_up = abort_up && !c.root;
+      out.fault_valid = 1'b1;
+      out.fault.kind = abort_fault;
+      out.fault.slot = holds_slot(entry.state) ? entry.slot : '0;
+      out.arm_valid = 1'b1;
+      out.arm = '{
+          kind: TIMER_GROUP,
+          per_group: 1'b1,
+          slot: '0,
+          gen: '0,
+          group: e.group,
+          seq: '0,
+          disarm: 1'b0
+      };
+      out.count.aborted = 1'b1;
+    end
+
+    // --------------------------------------------------------------------------
+    // Quota accounting, allocation before release
+    // --------------------------------------------------------------------------
+    if (out.alloc) begin
+      if (nc.own_left != '0) begin
+        nc.own_left = nc.own_left - 1'b1;
+      end else begin
+        nc.shared_held = nc.shared_held + 1'b1;
+        unreserved = unreserved - 1'b1;
+      end
+    end
+
+    if (free_entry || free_prev4) begin
+      out.release_valid = 1'b1;
+      out.release_slot  = free_entry ? entry.slot : entry4.slot;
+      if (nc.shared_held != '0) begin
+        nc.shared_held = nc.shared_held - 1'b1;
+        unreserved = unreserved + 1'b1;
+      end else begin
+        nc.own_left = nc.own_left + 1'b1;
+      end
+    end
+
+    out.track = nt;
+  end
+
+  // ============================================================================
+  // Base advance and closed period
+  // ============================================================================
+
+  ctx_entry_t                      settled;
+  logic                            closed_start;
+  decide_t                         final_out;
+
+  logic       [SEQ_W-WINDOW_W-1:0] base_high_next;
+
+  assign base_high_next = same_group ? i_last.ctx.base[SEQ_W-1:WINDOW_W] + 1'b1
+                                     : i_in.base_high_next;
+
+  inr_track_window u_window (
+      .i_apply         (e.kind != EVT_RELEASE && nc.state != GROUP_FREE),
+      .i_ctx           (nc),
+      .i_base_high_next(base_high_next),
+      .o_ctx           (settled),
+      .o_closed_start  (closed_start)
+  );
+
+  always_comb begin
+    final_out = out;
+    final_out.ctx = settled;
+    if (closed_start) begin
+      final_out.ctx.closed = 1'b1;
+      final_out.arm_valid = 1'b1;
+      final_out.arm = '{
+          kind: TIMER_GROUP,
+          per_group: 1'b1,
+          slot: '0,
+          gen: '0,
+          group: e.group,
+          seq: CLOSED_MARKER,
+          disarm: 1'b0
+      };
+    end
+    final_out.rsp.state = final_out.ctx.state;
+  end
+
+  assign o_out        = final_out;
+  assign o_unreserved = unreserved;
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  logic uses_entry_slot;
+
+  assign uses_entry_slot = i_valid && e.kind == EVT_HDR && c.state != GROUP_FREE && in_window
+      && holds_slot(
+      entry.state
+  );
+
+  a_entry_slot_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) uses_entry_slot |-> entry.slot == slot);
+
+  a_alloc_bypassed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && alloc_hit |-> hit_last);
+
+  a_send_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && e.kind == EVT_DONE |-> t.sends != '0);
+
+  a_send_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && out.send_valid |-> nt.sends != '0);
+
+  a_quota_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && e.kind != EVT_RELEASE && nc.state != GROUP_FREE
+      |-> unreserved <= quota_t'(SLOTS) && nc.own_left <= nc.quota);
+`endif
+
+endmodule
