@@ -285,6 +285,15 @@ at the base is RELEASED, the base advances past every consecutive RELEASED
 entry, and each entry passed becomes IDLE for the sequence number eight
 higher.
 
+An entry whose base operation never opened can also block the window, when
+every child aborted it on its own and moved on. Completion of s + 4 therefore
+also releases an IDLE entry s. Each entry has an opened-from-below bit, set
+when a child's contribution or a child's ABORT opens it. When an entry past
+the base is opened from below while the base entry is IDLE, the group's
+deadline is armed, and at its expiry the IDLE base entry is released. An
+entry opened only by the parent's ABORT proves nothing about the children and
+does not arm it.
+
 The data-complete bit is cleared when the entry enters UPWAIT or RETAIN. It is
 set when the egress reports that the send that ends the phase has finished:
 the upward partial in UPWAIT, the root multicast, or the multicast of a
@@ -328,7 +337,16 @@ ABORT                IDLE inside the window,       Abort down to the children, a
                      COLLECT or UPWAIT             from the parent or this is the root. Fault
                                                    ABORT_RECEIVED, free the slot, enter ABORTED
 ABORT                Any other                     Drop and count as unexpected
+Other than            Older than the base or past   Drop and count as unexpected
+CONTRIBUTION         the window
 ===================  ============================  ===================================================
+
+A CONTRIBUTION must be upward, and a RESULT, RETX_REQUEST or NACK downward.
+A packet in the other direction is dropped and counted as unexpected. Replies
+(NACK and ABORT to one sender) go back to the sender's port in the opposite
+direction, which is the parent port for a downward packet. In a CLOSING
+group's closed period every packet that passes the header checks gets a stale
+NACK and fault STALE.
 
 An accepted CONTRIBUTION or RESULT has its payload released into the banks.
 Every other packet's payload is dropped. A contribution that finds no slot is
@@ -344,6 +362,12 @@ of that index has been merged. At the root the result is multicast once every
 beat is final, with the OR of the exception flags of the whole result in its
 header. A stored RESULT is multicast as it is written, with the RESULT's
 flags.
+
+Every send request ends in exactly one send-done report from the egress. A
+send-done changes the operation only if its entry still holds that operation
+in the phase that started the send (same slot and generation, UPWAIT for an
+upward partial, RETAIN for a multicast). Otherwise it only returns the send's
+reference to the slot, which may then be freed.
 
 A packet that carries a poisoned beat ends with the discard flag. When the
 send that ends a phase (upward partial, root multicast or result multicast)
