@@ -1,0 +1,9 @@
+# ==============================================================================
+# bench.py : bank and ALU testbench build settings
+# ==============================================================================
+
+TOPLEVEL = "inr_bank_tb"
+FILELISTS = ["inr_bank_alu.f"]
+EXTRA_SOURCES = ["public.vlt", "inr_bank_tb.sv"]
+TEST_MODULES = ["test_bank"]
+PARAMETERS = {"BANK_ID": 1, "NUM_SLOTS": 512}

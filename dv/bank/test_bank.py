@@ -1,0 +1,853 @@
+# ==============================================================================
+# test_bank.py : accumulator bank and ALU against the bank model
+# ==============================================================================
+
+import random
+import struct
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import bench
+from bank_model import (
+    BEAT_META, FINAL_EVT, FINAL_BIT, LANES, META_CHECK_LSB, META_LSB, OP_MAX, OP_MIN,
+    OP_SUM, PAIR_BITS, PAIR_DATA_BITS, RDREQ, RDRSP, SLOT_EVT, SLOT_EVT_POISON, SLOT_FREE,
+    BankModel, bank_beats, pack, pack_lanes, unpack, unpack_lanes, word_index,
+)
+
+BANK_ID = bench.PARAMETERS["BANK_ID"]
+NUM_SLOTS = bench.PARAMETERS["NUM_SLOTS"]
+
+CLOCK_NS = 2
+RSP_LATENCY = 5
+
+# Longer than the queue can take to empty once the sources stop
+DRAIN_CYCLES = 200
+
+# A read-back under traffic may see any op taken this many cycles before it,
+# or later. After a drain it sees every op taken before the drain.
+READ_WINDOW = 400
+
+# Every test ends well inside this; a hung pipeline fails instead of stalling
+TIMEOUT_US = 200
+
+OPS = [(OP_SUM, 0), (OP_MIN, 0), (OP_MAX, 0), (OP_SUM, 1), (OP_MIN, 1), (OP_MAX, 1)]
+
+
+def value(handle):
+    raw = handle.value
+    return raw.to_unsigned() if hasattr(raw, "to_unsigned") else int(raw)
+
+
+def f32_bits(number):
+    return struct.unpack("<I", struct.pack("<f", number))[0]
+
+
+def f32_value(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+# ==============================================================================
+# Lane data
+# ==============================================================================
+
+
+def exact_lanes(rng):
+    """Small integers as FP32, so that every sum of up to 64 of them is exact."""
+    return [f32_bits(float(rng.randint(-1024, 1024))) for _ in range(LANES)]
+
+
+def random_fp_lanes(rng):
+    lanes = []
+    for _ in range(LANES):
+        mantissa = rng.uniform(1.0, 2.0)
+        lanes.append(f32_bits(rng.choice([-1.0, 1.0]) * mantissa * 2.0 ** rng.randint(-30, 30)))
+    return lanes
+
+
+def int_lanes(rng):
+    return [rng.getrandbits(32) for _ in range(LANES)]
+
+
+def lanes_for(rng, op, is_int, exact=True):
+    if is_int:
+        return int_lanes(rng)
+    if op == OP_SUM and exact:
+        return exact_lanes(rng)
+    return random_fp_lanes(rng)
+
+
+def make_beat(slot, gen, beat, op=OP_SUM, is_int=0, data=None, child_count=1, store=0,
+              poison=0, gap=0, strb=1):
+    return {
+        "slot": slot, "gen": gen, "beat": beat, "op": op, "is_int": is_int, "store": store,
+        "child_count": child_count, "poison": poison, "strb": strb, "stai": 0, "endi": 31,
+        "last": 0, "data": list(data if data is not None else [0] * LANES), "gap": gap,
+    }
+
+
+# ==============================================================================
+# Environment
+# ==============================================================================
+
+
+class BankEnv:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = BankModel(BANK_ID, NUM_SLOTS)
+        self.cycle = 0
+        self.beats = deque()
+        self.current_beat = None
+        self.rds = deque()
+        self.current_rd = None
+        self.free_request = None
+        self.rd_open = deque()
+        self.accept_cycles = []
+        self.rd_cycles = []
+        self.poison_seen = []
+        self.counts = {"corrected": 0, "uncorrectable": 0, "stale": 0}
+        self.failures = []
+        self.event_checks = 0
+        self.rsp_checks = 0
+        self.ready_low_cycles = 0
+        self.rd_taken_with_beat = 0
+        self.in_reset = False
+        self.final_data = {}
+        self.final_cycles = {}
+        self.on_accept = None
+        self.reset_left = 0
+        self.released = None
+        self.settled = 0
+
+    # ------------------------------------------------------------------ control
+
+    async def start(self):
+        Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start()
+        self.dut.i_rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(4):
+            await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def idle_inputs(self):
+        self.dut.i_beat_valid.value = 0
+        self.dut.i_beat.value = 0
+        self.dut.i_rd_valid.value = 0
+        self.dut.i_rd.value = 0
+        self.dut.i_free_valid.value = 0
+        self.dut.i_free.value = 0
+
+    def send(self, beat):
+        self.beats.append(beat)
+
+    def read(self, slot, beat, tag=0, gap=0):
+        self.rds.append({"slot": slot, "beat": beat, "tag": tag, "gap": gap})
+
+    async def free(self, slot, gen):
+        self.free_request = (slot, gen)
+        while self.free_request is not None:
+            await FallingEdge(self.dut.i_clk)
+
+    async def wait_cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.i_clk)
+
+    async def wait_accept(self):
+        """Wait for the port to take the next beat; returns its cycle."""
+        count = len(self.accept_cycles)
+        while len(self.accept_cycles) == count:
+            await FallingEdge(self.dut.i_clk)
+        return self.accept_cycles[count]
+
+    async def drain(self, extra=DRAIN_CYCLES):
+        while self.beats or self.current_beat or self.rds or self.current_rd:
+            await FallingEdge(self.dut.i_clk)
+        idle_from = self.cycle
+        await self.wait_cycles(extra)
+        self.settled = idle_from
+
+    def fail(self, message):
+        if len(self.failures) < 20:
+            self.dut._log.error(message)
+        self.failures.append(message)
+
+    # ---------------------------------------------------------------- per cycle
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    def reset(self, cycles):
+        """Hold reset for a number of cycles from the next one, sources running."""
+        self.reset_left = cycles
+
+    def drive(self):
+        dut = self.dut
+        if self.reset_left:
+            if not self.in_reset:
+                self.in_reset = True
+                self.model.reset(self.cycle)
+                self.beats.clear()
+                self.rds.clear()
+                self.current_beat = None
+                self.current_rd = None
+                self.rd_open.clear()
+                self.free_request = None
+            dut.i_rst_n.value = 0
+            self.reset_left -= 1
+        elif self.in_reset:
+            dut.i_rst_n.value = 1
+            self.in_reset = False
+            self.released = self.cycle
+            self.counts = {"corrected": 0, "uncorrectable": 0, "stale": 0}
+            self.poison_seen = []
+            self.model.stale = 0
+
+        if self.current_beat is None and self.beats:
+            if self.beats[0]["gap"] > 0:
+                self.beats[0]["gap"] -= 1
+            else:
+                self.current_beat = self.beats.popleft()
+        if self.current_beat is not None:
+            beat = self.current_beat
+            dut.i_beat.value = (pack(BEAT_META, beat) << 1024) | pack_lanes(beat["data"])
+            dut.i_beat_valid.value = 1
+        else:
+            dut.i_beat_valid.value = 0
+
+        if self.current_rd is None and self.rds:
+            if self.rds[0]["gap"] > 0:
+                self.rds[0]["gap"] -= 1
+            else:
+                self.current_rd = self.rds.popleft()
+        if self.current_rd is not None:
+            dut.i_rd.value = pack(RDREQ, self.current_rd)
+            dut.i_rd_valid.value = 1
+        else:
+            dut.i_rd_valid.value = 0
+
+        if self.free_request is not None:
+            slot, gen = self.free_request
+            dut.i_free.value = pack(SLOT_FREE, {"slot": slot, "gen": gen})
+            dut.i_free_valid.value = 1
+            self.model.free(slot, gen, self.cycle)
+            self.free_request = None
+        else:
+            dut.i_free_valid.value = 0
+
+    def sample(self):
+        dut = self.dut
+        beat_ready = value(dut.o_beat_ready)
+        rd_ready = value(dut.o_rd_ready)
+        beat_valid = self.current_beat is not None
+        rd_valid = self.current_rd is not None
+
+        if beat_valid and not beat_ready:
+            self.ready_low_cycles += 1
+        if rd_valid and rd_ready and beat_ready:
+            self.rd_taken_with_beat += 1
+
+        if beat_valid and beat_ready:
+            beat = self.current_beat
+            self.current_beat = None
+            self.model.accept(beat, self.cycle)
+            self.accept_cycles.append(self.cycle)
+            if self.on_accept:
+                self.on_accept(beat, self.cycle)
+
+        if rd_valid and rd_ready:
+            request = self.current_rd
+            self.current_rd = None
+            added = self.model.read_back(request["slot"], request["beat"], False, self.cycle)
+            self.rd_open.append((self.cycle, request, added))
+            self.rd_cycles.append(self.cycle)
+
+        if self.in_reset:
+            return
+
+        if value(dut.o_final_valid):
+            self.check_final(unpack(FINAL_EVT, value(dut.o_final)))
+        if value(dut.o_rsp_valid):
+            self.check_rsp(unpack(RDRSP, value(dut.o_rsp)))
+        if value(dut.o_poison_valid):
+            evt = unpack(SLOT_EVT, value(dut.o_poison))
+            if evt["kind"] != SLOT_EVT_POISON:
+                self.fail(f"poison report of kind {evt['kind']}")
+            self.poison_seen.append((evt["slot"], evt["gen"]))
+        count = value(dut.o_count)
+        self.counts["corrected"] += (count >> 2) & 1
+        self.counts["uncorrectable"] += (count >> 1) & 1
+        self.counts["stale"] += count & 1
+
+    # ----------------------------------------------------------------- checking
+
+    def check_final(self, evt):
+        key = (evt["slot"], evt["beat"])
+        queue = self.model.expected.get(key, [])
+        data = unpack_lanes(evt["data"])
+        for expected in queue:
+            if expected.seen or expected.dropped:
+                continue
+            match = expected.gen == evt["gen"] and expected.poison == evt["poison"]
+            if match and not expected.poison:
+                match = expected.flags == evt["flags"] and expected.data == data
+            if match:
+                expected.seen = True
+                self.event_checks += 1
+                self.final_data[key] = data
+                self.final_cycles.setdefault(key, []).append(self.cycle)
+                return
+            if expected.optional:
+                expected.dropped = True
+                continue
+            self.fail(
+                f"cycle {self.cycle}: final event {key} gen {evt['gen']} poison {evt['poison']} "
+                f"flags {evt['flags']:#x} lane0 {data[0]:#010x}; expected gen {expected.gen} "
+                f"poison {expected.poison} flags {expected.flags:#x} lane0 {expected.data[0]:#010x}"
+            )
+            expected.seen = True
+            return
+        self.fail(f"cycle {self.cycle}: unexpected final event {key} gen {evt['gen']}")
+
+    def check_rsp(self, rsp):
+        if not self.rd_open:
+            self.fail(f"cycle {self.cycle}: response without a request")
+            return
+        taken, request, added = self.rd_open.popleft()
+        if self.cycle - taken != RSP_LATENCY:
+            self.fail(f"response after {self.cycle - taken} cycles")
+        if rsp["tag"] != request["tag"] or rsp["beat"] != request["beat"]:
+            self.fail(f"response tag/beat {rsp['tag']}/{rsp['beat']} for {request}")
+        data = unpack_lanes(rsp["data"])
+        start = max(taken - READ_WINDOW, self.settled)
+        states = self.model.admissible(request["slot"], request["beat"], start, taken)
+        for state in states:
+            if state is None:
+                if rsp["final"] == 0 and rsp["poison"] == added and rsp["flags"] == 0 and \
+                        not any(data):
+                    break
+                continue
+            poison = state.poison | added
+            if rsp["final"] != state.final or rsp["poison"] != poison:
+                continue
+            if poison or (rsp["flags"] == state.flags and data == state.data):
+                break
+        else:
+            self.fail(
+                f"cycle {self.cycle}: read-back {request} final {rsp['final']} poison "
+                f"{rsp['poison']} flags {rsp['flags']:#x} lane0 {data[0]:#010x} matches none of "
+                f"{len(states)} admissible states"
+            )
+        self.rsp_checks += 1
+
+    def finish(self, stale_from_optional=False):
+        """Every owed event was seen and every counter matches the model."""
+        missing_optional = 0
+        for key, queue in self.model.expected.items():
+            for expected in queue:
+                if expected.seen:
+                    continue
+                if expected.optional:
+                    missing_optional += 1
+                else:
+                    self.fail(f"final event for {key} gen {expected.gen} never came")
+        stale = self.model.stale + (missing_optional if stale_from_optional else 0)
+        if self.counts["stale"] != stale:
+            self.fail(f"stale count {self.counts['stale']}, expected {stale}")
+        if self.counts["corrected"] != self.model.corrected:
+            self.fail(f"corrected count {self.counts['corrected']}, "
+                      f"expected {self.model.corrected}")
+        if self.counts["uncorrectable"] != self.model.uncorrectable:
+            self.fail(f"uncorrectable count {self.counts['uncorrectable']}, "
+                      f"expected {self.model.uncorrectable}")
+        if sorted(self.poison_seen) != sorted(self.model.poison_events):
+            self.fail(f"poison reports {self.poison_seen}, "
+                      f"expected {self.model.poison_events}")
+        if self.rd_open:
+            self.fail(f"{len(self.rd_open)} read-backs never answered")
+        assert not self.failures, f"{len(self.failures)} mismatches, first: {self.failures[0]}"
+        return missing_optional
+
+    # ---------------------------------------------------------- memory access
+
+    def ram_word(self, slot, beat):
+        return value(self.dut.u_bank.u_ram.mem_r[word_index(slot, beat)])
+
+    def set_ram_word(self, slot, beat, word):
+        self.dut.u_bank.u_ram.mem_r[word_index(slot, beat)].value = word
+
+    def flip(self, slot, beat, *bits):
+        word = self.ram_word(slot, beat)
+        for bit in bits:
+            word ^= 1 << bit
+        self.set_ram_word(slot, beat, word)
+
+
+def words_of(slot):
+    return bank_beats(BANK_ID, slot)
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_merge_ops(dut):
+    """Sum, min and max over FP32 and INT32, back to back and with gaps."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+
+    for index, (op, is_int) in enumerate(OPS):
+        slot = 10 + index
+        children = rng.randint(2, 6)
+        for beat in words_of(slot)[:3]:
+            for _ in range(children):
+                env.send(make_beat(slot, 0, beat, op, is_int, lanes_for(rng, op, is_int),
+                                   children, gap=rng.choice([0, 0, 0, 1, 3])))
+    await env.drain()
+    for index in range(len(OPS)):
+        for beat in words_of(10 + index)[:4]:
+            env.read(10 + index, beat, tag=index)
+    await env.drain()
+    env.finish()
+    dut._log.info(f"{env.event_checks} final events and {env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_store_result(dut):
+    """RESULT stores overwrite final and fresh words and raise the same event."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slot = 40
+    beats = words_of(slot)
+
+    for beat in beats[:4]:
+        for _ in range(3):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), 3))
+    # Stores right behind the merges, into the merge chain
+    for beat in beats[:2]:
+        env.send(make_beat(slot, 0, beat, OP_SUM, 0, random_fp_lanes(rng), 3, store=1))
+    # A store into a word never written, and a poisoned store
+    env.send(make_beat(slot, 0, beats[5], OP_SUM, 0, random_fp_lanes(rng), 3, store=1))
+    env.send(make_beat(slot, 0, beats[6], OP_SUM, 0, random_fp_lanes(rng), 3, store=1,
+                       poison=1))
+    await env.drain()
+    for beat in beats:
+        env.read(slot, beat, tag=3)
+    await env.drain()
+    env.finish()
+
+
+async def hazard_round(env, rng, slots, exact, read_rate, max_gap):
+    """Every word of the round gets its children in a random interleaving."""
+    pending = []
+    for slot in slots:
+        for beat in rng.sample(words_of(slot), 2):
+            op, is_int = rng.choice(OPS)
+            children = rng.randint(2, 12)
+            store = rng.random() < 0.3
+            contributions = [(slot, beat, op, is_int, children, 0)] * children
+            pending.append(contributions + ([(slot, beat, op, is_int, children, 1)]
+                                            if store else []))
+    while any(pending):
+        word = rng.choice([queue for queue in pending if queue])
+        slot, beat, op, is_int, children, store = word.pop(0)
+        gap = 0 if rng.random() < 0.7 else rng.randint(1, max_gap)
+        env.send(make_beat(slot, env.model.gen[slot], beat, op, is_int,
+                           lanes_for(rng, op, is_int, exact), children, store=store, gap=gap))
+        if rng.random() < read_rate:
+            env.read(slot, rng.choice(words_of(slot)), tag=rng.getrandbits(3),
+                     gap=rng.randint(0, 4))
+    await env.drain()
+    for slot in slots:
+        await env.free(slot, (env.model.gen[slot] + 1) & 0xF)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_hazard_stress(dut):
+    """Many beats to few words, random gaps and random read-backs."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    # Gaps up to twelve cycles reach every age at which a beat can find the
+    # previous op of its word
+    for round_index in range(30):
+        slots = rng.sample(range(NUM_SLOTS), 3)
+        await hazard_round(env, rng, slots, exact=round_index % 2 == 0, read_rate=0.15,
+                           max_gap=[1, 3, 12][round_index % 3])
+    env.finish()
+    dut._log.info(
+        f"{len(env.accept_cycles)} beats, {env.event_checks} final events, "
+        f"{env.rsp_checks} read-backs checked"
+    )
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_lockstep_rate(dut):
+    """Four beats for a word on consecutive cycles, then the next word, at full rate."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slots = list(range(100, 116))
+    for slot in slots:
+        for beat in words_of(slot):
+            for _ in range(4):
+                env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), 4))
+    await env.drain()
+
+    first, last = env.accept_cycles[0], env.accept_cycles[-1]
+    beats = len(env.accept_cycles)
+    rate = beats / (last - first + 1)
+    dut._log.info(f"lockstep: {beats} beats in {last - first + 1} cycles, "
+                  f"{rate:.3f} beats per cycle")
+    env.finish()
+    assert rate >= 1.0, f"lockstep rate {rate:.3f} beats per cycle"
+    assert env.ready_low_cycles == 0, f"port not ready in {env.ready_low_cycles} cycles"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_free_under_traffic(dut):
+    """Frees land among a slot's beats; old-generation beats are dropped and counted."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slots = [200, 201, 202, 203]
+    believed = {slot: 0 for slot in slots}
+    used = set()
+
+    # A new generation's beat right behind an old one on the same word must not
+    # take the old op's result
+    for slot in slots:
+        beat = words_of(slot)[0]
+        env.send(make_beat(slot, believed[slot], beat, OP_SUM, 0, random_fp_lanes(rng), 1))
+        await env.wait_accept()
+        believed[slot] = (believed[slot] + 1) & 0xF
+        await env.free(slot, believed[slot])
+        env.send(make_beat(slot, believed[slot], beat, OP_SUM, 0, random_fp_lanes(rng), 1))
+        used.add((slot, believed[slot], beat))
+    await env.drain()
+
+    for _ in range(40):
+        for _ in range(rng.randint(4, 16)):
+            slot = rng.choice(slots)
+            gen = believed[slot]
+            if rng.random() < 0.15:
+                gen = (gen - 1) & 0xF
+            # One beat per word and generation, so that every beat either
+            # raises its event or is counted stale
+            free_words = [beat for beat in words_of(slot) if (slot, gen, beat) not in used]
+            if not free_words:
+                continue
+            beat = rng.choice(free_words)
+            used.add((slot, gen, beat))
+            env.send(make_beat(slot, gen, beat, OP_SUM, 0, random_fp_lanes(rng), 1,
+                               gap=rng.choice([0, 0, 1, 2])))
+        backlog = rng.randint(0, 3)
+        while len(env.beats) > backlog:
+            await env.wait_cycles(1)
+        await env.wait_cycles(rng.randint(0, 12))
+        slot = rng.choice(slots)
+        believed[slot] = (believed[slot] + 1) & 0xF
+        used = {key for key in used if key[0] != slot or key[1] != believed[slot]}
+        await env.free(slot, believed[slot])
+    await env.drain()
+    cut_short = env.finish(stale_from_optional=True)
+    dut._log.info(f"{len(env.accept_cycles)} beats: {env.event_checks} final events, "
+                  f"{env.counts['stale']} counted stale, {cut_short} of them freed in flight")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_sticky_state(dut):
+    """Flags and poison stay set through later merges, forwarded or read back."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slot = 70
+    beats = words_of(slot)
+    big = f32_bits(3.0e38)
+    one = f32_bits(1.0)
+    infinity = 0x7F80_0000
+    signalling = 0x7F80_0001
+
+    def lanes(first, rest=0):
+        return [first] + [rest] * (LANES - 1)
+
+    sequences = [
+        # Overflow, then an exact add to infinity
+        (OP_SUM, [lanes(big), lanes(big), lanes(one)]),
+        # Invalid from inf - inf, then a quiet NaN that raises nothing
+        (OP_SUM, [lanes(infinity), lanes(infinity | 0x8000_0000), lanes(one)]),
+        # Invalid from a signalling NaN in a minimum
+        (OP_MIN, [lanes(signalling, one), lanes(one), lanes(one)]),
+    ]
+    for gap in (0, 20):
+        for index, (op, contributions) in enumerate(sequences):
+            beat = beats[index + (3 if gap else 0)]
+            for data in contributions:
+                env.send(make_beat(slot, 0, beat, op, 0, data, len(contributions), gap=gap))
+
+    # A poisoned contribution poisons the word; an empty transfer changes nothing
+    for index in range(3):
+        env.send(make_beat(slot, 0, beats[6], OP_SUM, 1, int_lanes(rng), 3, poison=index == 1))
+    env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2))
+    env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2, strb=0))
+    env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2, gap=12))
+    await env.drain()
+    for beat in beats:
+        env.read(slot, beat)
+    await env.drain()
+    env.finish()
+    for index in range(3):
+        assert env.final_data.get((slot, beats[index])) is not None
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_merge_latency(dut):
+    """Cycles from the port to the final event, alone and behind an earlier merge."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    taken = []
+    env.on_accept = lambda item, cycle: taken.append(cycle)
+
+    # A merge with nothing ahead of it on its word
+    slot = 80
+    beat = words_of(slot)[0]
+    env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 1))
+    await env.drain()
+    latency = env.final_cycles[(slot, beat)][0] - taken[0]
+    assert latency == 13, f"lone merge: event {latency} cycles after the port"
+
+    # A second merge k cycles behind the first: forwarded when it can issue one
+    # ALU pass after the first, otherwise issued once the first has written
+    for spacing in range(1, 14):
+        slot = 81 + spacing
+        beat = words_of(slot)[spacing % 8]
+        taken.clear()
+        env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 2))
+        env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 2, gap=spacing - 1))
+        await env.drain()
+        assert taken[1] - taken[0] == spacing
+        expected = 18 if spacing <= 5 else max(24, spacing + 13)
+        latency = env.final_cycles[(slot, beat)][0] - taken[0]
+        assert latency == expected, \
+            f"merges {spacing} apart: event {latency} cycles after the first, expected {expected}"
+    env.on_accept = None
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ecc_merge(dut):
+    """Errors found by a merge: correction, counting, poison and the poison report."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slot = 300
+    beats = words_of(slot)
+    children = 4
+
+    for beat in beats:
+        for _ in range(2):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    await env.drain()
+
+    pair = rng.randrange(16)
+    cases = {
+        beats[0]: ("single", [pair * PAIR_BITS + rng.randrange(PAIR_DATA_BITS)]),
+        beats[1]: ("single", [pair * PAIR_BITS + PAIR_DATA_BITS + rng.randrange(8)]),
+        beats[2]: ("single", [0 * PAIR_BITS + 3, 9 * PAIR_BITS + 40]),
+        beats[3]: ("meta_single", [META_LSB + rng.randrange(13)]),
+        beats[4]: ("double", [pair * PAIR_BITS + 5, pair * PAIR_BITS + 61]),
+        beats[5]: ("meta_double", [META_LSB + 1, META_CHECK_LSB + 2]),
+        beats[6]: ("double", [7 * PAIR_BITS + 70, 7 * PAIR_BITS + 12]),
+    }
+    for beat, (kind, bits) in cases.items():
+        env.flip(slot, beat, *bits)
+        env.model.inject(slot, beat, kind)
+
+    # The first merge finds the error; the next two complete the word
+    for beat in beats:
+        for _ in range(children - 2):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    await env.drain()
+
+    # Merges rewrote the words, so reading them finds nothing more
+    for beat in beats:
+        env.read(slot, beat)
+    await env.drain()
+    env.finish()
+    assert env.counts["corrected"] == 4 and env.counts["uncorrectable"] == 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ecc_read_back(dut):
+    """Errors found by a read-back: corrected answer, repair, count and poison."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slot = 310
+    beats = words_of(slot)
+
+    for beat in beats:
+        for _ in range(3):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), 3))
+    await env.drain()
+    clean = {beat: env.ram_word(slot, beat) for beat in beats}
+
+    # Single flips are answered corrected and the stored word is repaired
+    single_bits = {
+        beats[0]: [4 * PAIR_BITS + 17],
+        beats[1]: [15 * PAIR_BITS + PAIR_DATA_BITS + 7],
+        beats[2]: [FINAL_BIT],
+        beats[3]: [2 * PAIR_BITS + 1, 11 * PAIR_BITS + 50],
+    }
+    for beat, bits in single_bits.items():
+        env.flip(slot, beat, *bits)
+        env.model.inject(slot, beat, "meta_single" if bits == [FINAL_BIT] else "single")
+        env.read(slot, beat, tag=5)
+    await env.drain()
+    for beat in single_bits:
+        if env.ram_word(slot, beat) != clean[beat]:
+            env.fail(f"word {beat} not repaired after its read-back")
+
+    # Double flips poison the answer and the word, once
+    env.flip(slot, beats[4], 6 * PAIR_BITS + 2, 6 * PAIR_BITS + 3)
+    env.model.inject(slot, beats[4], "double")
+    env.flip(slot, beats[5], META_LSB + 4, META_LSB + 9)
+    env.model.inject(slot, beats[5], "meta_double")
+    for beat in (beats[4], beats[5], beats[4], beats[5]):
+        env.read(slot, beat, tag=6, gap=2)
+    await env.drain()
+
+    # A read-back behind a merge in flight answers but leaves the count and the
+    # repair to the merge
+    beat = beats[6]
+    env.flip(slot, beat, 3 * PAIR_BITS + 30)
+    env.model.inject(slot, beat, "single")
+    taken = []
+    env.on_accept = lambda item, cycle: taken.append(cycle)
+    env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), 3))
+    while not taken:
+        await env.wait_cycles(1)
+    await env.wait_cycles(3)
+    env.read(slot, beat, tag=7)
+    await env.drain()
+    env.on_accept = None
+    if env.rd_cycles[-1] - taken[0] < 4:
+        env.fail("the read-back did not follow the merge closely enough")
+
+    # Every word still holds what the model says
+    for beat in beats:
+        env.read(slot, beat, tag=4)
+    await env.drain()
+    env.finish()
+    assert env.counts["corrected"] == 5 and env.counts["uncorrectable"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_back_priority(dut):
+    """A read-back takes the slot of a beat, and answers after a fixed latency."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slots = [400, 401]
+    for _ in range(300):
+        slot = rng.choice(slots)
+        env.send(make_beat(slot, 0, rng.choice(words_of(slot)), OP_MAX, 1, int_lanes(rng), 64))
+        if rng.random() < 0.5:
+            slot = rng.choice(slots)
+            env.read(slot, rng.choice(words_of(slot)), tag=rng.getrandbits(3))
+    await env.drain()
+    env.finish()
+    assert env.rd_taken_with_beat == 0, "a beat was taken in a cycle that took a read-back"
+    dut._log.info(f"{env.rsp_checks} read-backs against {len(env.accept_cycles)} beats")
+
+
+async def reset_under_traffic(env, rng, slot):
+    for _ in range(120):
+        env.send(make_beat(slot, 0, rng.choice(words_of(slot)), OP_SUM, 1, int_lanes(rng), 64))
+        if rng.random() < 0.2:
+            env.read(slot, rng.choice(words_of(slot)), tag=1)
+    await env.free(slot + 1, 5)
+    await env.wait_cycles(rng.randint(20, 60))
+    env.reset(3)
+    while not env.in_reset:
+        await env.wait_cycles(1)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_mid_traffic(dut):
+    """Reset under traffic clears the bank, and the first cycle after it takes a beat."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slot = 450
+    taken = []
+    env.on_accept = lambda item, cycle: taken.append(cycle)
+
+    # The slot freed before reset is back at generation 0
+    await reset_under_traffic(env, rng, slot)
+    taken.clear()
+    env.send(make_beat(slot, 0, words_of(slot)[0], OP_SUM, 1, int_lanes(rng), 1))
+    env.send(make_beat(slot + 1, 0, words_of(slot + 1)[0], OP_MIN, 0, random_fp_lanes(rng), 1))
+    await env.drain()
+    assert taken and taken[0] == env.released, \
+        f"first beat taken in cycle {taken[:1]}, reset ended at cycle {env.released}"
+
+    # Words written before reset read back as never written
+    await reset_under_traffic(env, rng, slot)
+    env.read(slot, words_of(slot)[1], tag=2)
+    env.send(make_beat(slot, 0, words_of(slot)[1], OP_SUM, 1, int_lanes(rng), 1))
+    await env.drain()
+    assert env.rd_cycles[-1] == env.released, "read-back refused in the first cycle after reset"
+    env.read(slot, words_of(slot)[1], tag=3)
+    await env.drain()
+    env.on_accept = None
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_fp_sum_bound(dut):
+    """Random FP32 sums against the float64 sum, within (n-1)*2^-24*sum|x|."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    contributions = {}
+    slots = [500, 501]
+    for slot in slots:
+        for beat in words_of(slot):
+            children = rng.randint(2, 16)
+            contributions[(slot, beat)] = []
+            for _ in range(children):
+                data = random_fp_lanes(rng)
+                contributions[(slot, beat)].append(data)
+                env.send(make_beat(slot, 0, beat, OP_SUM, 0, data, children,
+                                   gap=rng.choice([0, 0, 2])))
+    await env.drain()
+    for slot in slots:
+        for beat in words_of(slot):
+            env.read(slot, beat)
+    await env.drain()
+    env.finish()
+
+    # The events matched the model in arrival order. Any order must also meet
+    # the bound against the float64 sum.
+    for key, inputs in contributions.items():
+        result = env.final_data[key]
+        count = len(inputs)
+        for lane in range(LANES):
+            values = [f32_value(data[lane]) for data in inputs]
+            exact = sum(values)
+            bound = (count - 1) * 2.0 ** -24 * sum(abs(v) for v in values)
+            error = abs(f32_value(result[lane]) - exact)
+            assert error <= bound, f"{key} lane {lane}: error {error} over bound {bound}"

@@ -1,0 +1,2 @@
+-f inr_bank.f
+-f inr_alu.f
