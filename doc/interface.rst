@@ -391,7 +391,10 @@ a wheel that visits every slot once per 512 cycles and every group once per
 1,024 cycles. Each deadline is armed one visit period plus the event latency
 early, so its event reaches the event pipeline no later than the nominal
 deadline and at most one visit period before it. A value of 2^31 cycles or
-more is treated as 2^31 - 1.
+more is treated as 2^31 - 1. A retry deadline that fires is re-armed at the
+previous deadline plus the timeout in force when it fires, unless an arm or
+disarm of the same slot replaces it in that cycle. Group deadlines never
+re-arm.
 
 An operation entering RETAIN arms its slot's retention deadline. At expiry the
 entry is released if it is still in RETAIN with the same slot.

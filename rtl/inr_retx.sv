@@ -105,6 +105,7 @@ module inr_retx
     slot_arm_entry.seq       = arm_r.seq;
     group_arm_entry.kind     = arm_r.kind;
     group_arm_entry.deadline = arm_deadline;
+    group_arm_entry.seq      = arm_r.seq;
   end
 
   // ============================================================================
@@ -126,7 +127,8 @@ module inr_retx
 
   inr_retx_wheel #(
       .DEPTH  (SLOT_PERIOD),
-      .ENTRY_T(slot_entry_t)
+      .ENTRY_T(slot_entry_t),
+      .REARM  (1'b1)
   ) u_slot_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -142,14 +144,16 @@ module inr_retx
       .i_fire_grant (slot_grant)
   );
 
+  // Group deadlines never re-arm, so their wheel has no re-arm RAM
   inr_retx_wheel #(
       .DEPTH  (GROUP_PERIOD),
-      .ENTRY_T(group_entry_t)
+      .ENTRY_T(group_entry_t),
+      .REARM  (1'b0)
   ) u_group_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_horizon    (group_horizon_r),
-      .i_rearm_delay(retry_delay_r),
+      .i_rearm_delay('0),
       .i_arm_valid  (arm_valid_r && arm_r.per_group),
       .i_arm_disarm (arm_r.disarm),
       .i_arm_addr   (arm_r.group),
@@ -198,7 +202,7 @@ module inr_retx
       timer_r.slot  <= '0;
       timer_r.gen   <= '0;
       timer_r.group <= group_fire_addr;
-      timer_r.seq   <= '0;
+      timer_r.seq   <= group_fire_entry.seq;
     end
   end
 
@@ -243,6 +247,10 @@ module inr_retx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slot_horizon_r == now_r + time_t'(SLOT_LEAD) &&
       group_horizon_r == now_r + time_t'(GROUP_LEAD));
+
+  a_group_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arm_valid && i_arm.per_group |-> i_arm.kind == TIMER_GROUP);
 
   a_arm_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

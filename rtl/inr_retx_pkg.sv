@@ -40,6 +40,7 @@ package inr_retx_pkg;
   typedef struct packed {
     timer_kind_e kind;
     time_t       deadline;
+    seq_t        seq;
   } group_entry_t;
 
 endpackage

@@ -7,6 +7,7 @@ module inr_retx_wheel
 #(
     parameter  int  DEPTH   = SLOTS,
     parameter  type ENTRY_T = logic,
+    parameter  bit  REARM   = 1'b1,
     localparam int  ADDR_W  = $clog2(DEPTH),
     localparam int  ENTRY_W = $bits(ENTRY_T)
 ) (
@@ -30,12 +31,17 @@ module inr_retx_wheel
 
   logic   [ DEPTH-1:0] armed_r;
   logic   [ DEPTH-1:0] armed_nxt;
+  logic   [ DEPTH-1:0] rearmed_r;
+  logic   [ DEPTH-1:0] rearmed_nxt;
 
   logic   [ADDR_W-1:0] visit_addr_r;
   logic   [ADDR_W-1:0] visit_addr_nxt;
   logic                read_valid_r;
   logic                read_valid_nxt;
   logic   [ADDR_W-1:0] read_addr_r;
+  logic                read_rearmed_r;
+  ENTRY_T              read_stored;
+  time_t               read_rearm_deadline;
   ENTRY_T              read_entry;
   time_t               read_slack;
   logic                check_valid_r;
@@ -48,16 +54,14 @@ module inr_retx_wheel
   logic                rearm_valid_r;
   logic                rearm_valid_nxt;
   logic   [ADDR_W-1:0] rearm_addr_r;
-  ENTRY_T              rearm_entry_r;
-  ENTRY_T              rearm_entry_nxt;
+
+  // Without REARM the re-arm deadline has no RAM to go to
+  /* verilator lint_off UNUSEDSIGNAL */
+  time_t               rearm_deadline_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  time_t               rearm_deadline_nxt;
 
   logic                arm_write;
-  logic                rearm_write;
-  logic                rearm_cancel;
-  logic                ram_write;
-  logic   [ADDR_W-1:0] ram_write_addr;
-  ENTRY_T              ram_write_entry;
-
   logic                visit_hit;
   logic                read_hit;
   logic                check_hit;
@@ -70,22 +74,26 @@ module inr_retx_wheel
   // Entry changes seen by visits in flight
   // ============================================================================
 
-  // A visit whose address is written while it is in flight, or has a re-arm
-  // waiting for the RAM, holds stale data and is dropped. The entry is
-  // checked again on the next turn.
+  // A visit whose address is armed or re-armed while it is in flight holds
+  // stale data and is dropped. The entry is checked again on the next turn.
   function automatic logic touched(input logic [ADDR_W-1:0] addr);
     return (i_arm_valid && i_arm_addr == addr) || (rearm_valid_r && rearm_addr_r == addr);
   endfunction
 
-  assign visit_hit  = touched(visit_addr_r);
-  assign read_hit   = touched(read_addr_r);
-  assign check_hit  = touched(check_addr_r);
+  assign visit_hit = touched(visit_addr_r);
+  assign read_hit  = touched(read_addr_r);
+  assign check_hit = touched(check_addr_r);
 
   // ============================================================================
   // Visit pipeline
   // ============================================================================
 
   // Read
+  always_comb begin
+    read_entry = read_stored;
+    if (read_rearmed_r) read_entry.deadline = read_rearm_deadline;
+  end
+
   assign read_slack = i_horizon - read_entry.deadline;
 
   always_comb begin
@@ -96,8 +104,8 @@ module inr_retx_wheel
 
   // Fire
   assign check_due    = check_valid_r && check_armed_r && check_expired_r && !check_hit;
-  assign check_rearm  = check_entry_r.kind == TIMER_RETRY;
-  assign o_fire_valid = check_due && !(check_rearm && rearm_valid_r);
+  assign check_rearm  = REARM && check_entry_r.kind == TIMER_RETRY;
+  assign o_fire_valid = check_due;
   assign o_fire_addr  = check_addr_r;
   assign o_fire_entry = check_entry_r;
   assign fired        = o_fire_valid && i_fire_grant;
@@ -120,6 +128,7 @@ module inr_retx_wheel
 
   always_ff @(posedge i_clk) begin
     read_addr_r     <= visit_addr_r;
+    read_rearmed_r  <= rearmed_r[visit_addr_r];
     check_addr_r    <= read_addr_r;
     check_entry_r   <= read_entry;
     check_armed_r   <= armed_r[read_addr_r];
@@ -127,40 +136,39 @@ module inr_retx_wheel
   end
 
   // ============================================================================
-  // Armed bits
+  // Armed and re-armed bits
   // ============================================================================
 
-  // Armed bits live in flops so that a fire disarms its entry without the RAM
-  // write port, which arms always own.
+  // Armed bits live in flops so that a fire disarms its entry without the
+  // entry RAM write port, which arms own. A re-armed bit selects the deadline
+  // from the re-arm RAM, so a retry never waits for that port either.
   always_comb begin
-    armed_nxt = armed_r;
+    armed_nxt   = armed_r;
+    rearmed_nxt = rearmed_r;
     if (fired && !check_rearm) armed_nxt[check_addr_r] = 1'b0;
-    if (i_arm_valid) armed_nxt[i_arm_addr] = !i_arm_disarm;
+    if (rearm_valid_r) rearmed_nxt[rearm_addr_r] = 1'b1;
+    if (i_arm_valid) begin
+      armed_nxt[i_arm_addr]   = !i_arm_disarm;
+      rearmed_nxt[i_arm_addr] = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) armed_r <= '0;
-    else armed_r <= armed_nxt;
+    if (!i_rst_n) begin
+      armed_r   <= '0;
+      rearmed_r <= '0;
+    end else begin
+      armed_r   <= armed_nxt;
+      rearmed_r <= rearmed_nxt;
+    end
   end
 
   // ============================================================================
   // Re-arm from the previous deadline
   // ============================================================================
 
-  always_comb begin
-    rearm_entry_nxt          = check_entry_r;
-    rearm_entry_nxt.deadline = check_entry_r.deadline + i_rearm_delay;
-  end
-
-  assign arm_write    = i_arm_valid && !i_arm_disarm;
-  assign rearm_cancel = rearm_valid_r && i_arm_valid && i_arm_addr == rearm_addr_r;
-  assign rearm_write  = rearm_valid_r && !arm_write && !rearm_cancel;
-
-  always_comb begin
-    rearm_valid_nxt = rearm_valid_r;
-    if (rearm_write || rearm_cancel) rearm_valid_nxt = 1'b0;
-    if (fired && check_rearm) rearm_valid_nxt = 1'b1;
-  end
+  assign rearm_valid_nxt    = fired && check_rearm;
+  assign rearm_deadline_nxt = check_entry_r.deadline + i_rearm_delay;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rearm_valid_r <= 1'b0;
@@ -168,19 +176,17 @@ module inr_retx_wheel
   end
 
   always_ff @(posedge i_clk) begin
-    if (fired && check_rearm) begin
-      rearm_addr_r  <= check_addr_r;
-      rearm_entry_r <= rearm_entry_nxt;
+    if (rearm_valid_nxt) begin
+      rearm_addr_r     <= check_addr_r;
+      rearm_deadline_r <= rearm_deadline_nxt;
     end
   end
 
   // ============================================================================
-  // Deadline RAM
+  // Entry and re-arm RAMs
   // ============================================================================
 
-  assign ram_write       = arm_write || rearm_write;
-  assign ram_write_addr  = arm_write ? i_arm_addr : rearm_addr_r;
-  assign ram_write_entry = arm_write ? i_arm_entry : rearm_entry_r;
+  assign arm_write = i_arm_valid && !i_arm_disarm;
 
   inr_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -189,11 +195,30 @@ module inr_retx_wheel
       .i_clk    (i_clk),
       .i_rd_en  (1'b1),
       .i_rd_addr(visit_addr_r),
-      .o_rd_data(read_entry),
-      .i_wr_en  (ram_write),
-      .i_wr_addr(ram_write_addr),
-      .i_wr_data(ram_write_entry)
+      .o_rd_data(read_stored),
+      .i_wr_en  (arm_write),
+      .i_wr_addr(i_arm_addr),
+      .i_wr_data(i_arm_entry)
   );
+
+  // A re-arm that meets an arm of its entry still writes, because the cleared
+  // re-armed bit hides it.
+  if (REARM) begin : g_rearm_ram
+    inr_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(TIME_W)
+    ) u_rearm_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(visit_addr_r),
+        .o_rd_data(read_rearm_deadline),
+        .i_wr_en  (rearm_valid_r),
+        .i_wr_addr(rearm_addr_r),
+        .i_wr_data(rearm_deadline_r)
+    );
+  end else begin : g_no_rearm_ram
+    assign read_rearm_deadline = '0;
+  end
 
   // ============================================================================
   // Assertions
@@ -209,12 +234,20 @@ module inr_retx_wheel
   a_rearm_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rearm_valid_r |-> armed_r[rearm_addr_r]);
 
-  a_rearm_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fired && check_rearm |-> !rearm_valid_r);
+  a_rearm_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rearm_valid_r && !(i_arm_valid && i_arm_addr == rearm_addr_r) |=> rearmed_r[$past(
+      rearm_addr_r
+  )]);
+
+  if (!REARM) begin : g_no_rearm_check
+    a_never_rearmed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rearmed_r == '0);
+  end
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_arm_valid, o_fire_valid, i_fire_grant, rewind}
+      {i_arm_valid, o_fire_valid, i_fire_grant, rewind, rearm_valid_r}
   ));
 `endif
 

@@ -65,7 +65,7 @@ class Deadline:
 
     def event(self):
         if self.per_group:
-            return {"kind": self.kind, "slot": 0, "gen": 0, "group": self.address, "seq": 0}
+            return {"kind": self.kind, "slot": 0, "gen": 0, "group": self.address, **self.tags}
         return {"kind": self.kind, "slot": self.address, **self.tags}
 
     def window(self):
@@ -101,7 +101,7 @@ class TimerModel:
             self.ghosts.append(Ghost(old, cycle))
         if arm["disarm"]:
             return
-        tags = {} if per_group else {"gen": arm["gen"], "group": arm["group"], "seq": arm["seq"]}
+        tags = {"seq": arm["seq"]} if per_group else {"gen": arm["gen"], "group": arm["group"], "seq": arm["seq"]}
         nominal = cycle + delay_of(arm["kind"], self.timeout, self.retention)
         self.entries[key] = Deadline(arm["kind"], per_group, address, tags, cycle, nominal)
 

@@ -9,8 +9,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from retx_model import (ARM_FIELDS, EVENT_FIELDS, GROUP_PERIOD, SLOT_PERIOD, TIMER_ABORT,
-                        TIMER_GROUP, TIMER_RETENTION, TIMER_RETRY, TimerModel, pack, unpack)
+from retx_model import (ARM_FIELDS, EVENT_FIELDS, EVENT_LATENCY, GROUP_PERIOD, SLOT_PERIOD,
+                        TIMER_ABORT, TIMER_GROUP, TIMER_RETENTION, TIMER_RETRY, TimerModel, pack,
+                        unpack)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -25,8 +26,9 @@ def slot_arm(slot, kind=TIMER_RETENTION, disarm=False, rng=None):
 
 
 def group_arm(group, disarm=False):
-    return {"kind": TIMER_GROUP, "per_group": 1, "slot": 0, "gen": 0, "group": group, "seq": 0,
-            "disarm": int(disarm)}
+    # The event pipeline tells a closed period (seq 1) from an abort (seq 0)
+    return {"kind": TIMER_GROUP, "per_group": 1, "slot": 0, "gen": 0, "group": group,
+            "seq": group & 1, "disarm": int(disarm)}
 
 
 # ==============================================================================
@@ -335,6 +337,32 @@ async def test_retry_under_unbroken_arms(dut):
 
 
 @cocotb.test()
+async def test_retry_under_long_unbroken_arms(dut):
+    """Eight retries per slot at the minimum timeout, all inside one unbroken run of arms."""
+    bench = RetxBench(dut, SEED + 9)
+    rng = bench.rng
+    timeout = 1024
+    await bench.start(timeout=timeout, retention=timeout)
+    retry_slots = rng.sample(range(512), 16)
+    for index, slot in enumerate(retry_slots):
+        bench.schedule[20 + 5 * index] = slot_arm(slot, kind=TIMER_RETRY, rng=rng)
+    others = [s for s in range(512) if s not in retry_slots]
+    first = 20
+    last = 20 + 5 * len(retry_slots) + 9 * timeout
+
+    def arms(cycle):
+        if first <= cycle < last:
+            return slot_arm(rng.choice(others), rng=rng)
+        return None
+
+    bench.arms = arms
+    await bench.run(last)
+    counts = {slot: bench.model.entries[(False, slot)].fired for slot in retry_slots}
+    assert all(count >= 8 for count in counts.values()), f"retry events per slot {counts}"
+    await bench.drain()
+
+
+@cocotb.test()
 async def test_saturated_delays(dut):
     """Delays of 2^31 cycles or more never read as past deadlines."""
     bench = RetxBench(dut, SEED + 4)
@@ -399,10 +427,23 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test()
 async def test_arm_meets_visit(dut):
     """Arms and disarms in every cycle around the visit that fires their entry."""
-    bench = RetxBench(dut, SEED + 6)
+    await arm_meets_visit(dut, SEED + 6, TIMER_RETENTION, (False, True))
+
+
+@cocotb.test()
+async def test_arm_meets_retry(dut):
+    """Arms and disarms in every cycle around a retry fire and its re-arm."""
+    await arm_meets_visit(dut, SEED + 8, TIMER_RETRY, (False,))
+
+
+async def arm_meets_visit(dut, seed, kind, wheels):
+    """Hit entries of the given slot kind at fixed offsets from their first fire."""
+    bench = RetxBench(dut, seed)
     rng = bench.rng
+    timeout = 2000
     retention = 1324
-    await bench.start(timeout=2000, retention=retention)
+    delay = timeout if kind == TIMER_RETRY else retention
+    await bench.start(timeout=timeout, retention=retention)
 
     # The wheel's phase, found from one event on each wheel
     bench.schedule[2] = slot_arm(0, rng=rng)
@@ -419,38 +460,65 @@ async def test_arm_meets_visit(dut):
     # Each case places its entry's only visit inside the window in the middle
     # of the window, then hits the entry at an offset from that visit
     offsets = range(-8, 3)
-    cases = [(per_group, offset, disarm) for per_group in (False, True) for offset in offsets
+    cases = [(per_group, offset, disarm) for per_group in wheels for offset in offsets
              for disarm in (False, True)]
     start = bench.cycle + 10
     predicted = []
     fires = set()
     for index, (per_group, offset, disarm) in enumerate(cases):
         period = GROUP_PERIOD if per_group else SLOT_PERIOD
-        if index == len(cases) // 2:
+        if index and per_group != cases[index - 1][0]:
             start = bench.cycle + 15
         while True:
             start += 1
-            fire = start + retention - period - 2 + period // 2
+            fire = start + delay - period - 2 + period // 2
             free = start not in bench.schedule and fire + offset not in bench.schedule
             if free and not fires & set(range(fire - 3, fire + 4)):
                 break
         address = (fire - phase[per_group]) % period
         assert all((p, a) != (per_group, address) for p, a, *_ in predicted), "address reused"
-        first = group_arm(address) if per_group else slot_arm(address, rng=rng)
-        second = group_arm(address, disarm) if per_group else slot_arm(address, disarm=disarm,
-                                                                      rng=rng)
+        first = group_arm(address) if per_group else slot_arm(address, kind=kind, rng=rng)
+        second = group_arm(address, disarm) if per_group else slot_arm(
+            address, kind=kind, disarm=disarm, rng=rng)
         bench.schedule[start] = first
         bench.schedule[fire + offset] = second
         fires.add(fire)
-        predicted.append((per_group, address, offset, fire, first))
+        predicted.append((per_group, address, offset, fire, first, disarm, replaced_fire(
+            fire, offset, delay, period)))
         start += 19
+
+    # Retry deadlines still to fire would be disarmed by the drain
+    last = max(p[-1] for p in predicted)
+    while bench.schedule or bench.cycle <= last:
+        await bench.step()
     await bench.drain()
 
     # An entry hit after its visit has fired at exactly the predicted cycle
     seen = {(e["kind"] == TIMER_GROUP, e["group"] if e["kind"] == TIMER_GROUP else e["slot"], c)
             for c, e in bench.events}
-    for per_group, address, offset, fire, first in predicted:
+    for per_group, address, offset, fire, first, disarm, second_fire in predicted:
+        wheel = "group" if per_group else "slot"
         if offset >= 0:
             assert (per_group, address, fire) in seen, (
-                f"entry {address} of the {'group' if per_group else 'slot'} wheel did not fire"
-                f" at cycle {fire}, the test's phase is wrong")
+                f"entry {address} of the {wheel} wheel did not fire at cycle {fire},"
+                f" the test's phase is wrong")
+
+        # The deadline that replaced it fires on its own first due visit
+        if not disarm:
+            assert (per_group, address, second_fire) in seen, (
+                f"entry {address} of the {wheel} wheel, armed again at offset {offset},"
+                f" did not fire at cycle {second_fire}")
+
+
+def replaced_fire(fire, offset, delay, period):
+    """Cycle of the first event of a deadline armed at fire + offset.
+
+    The entry is visited at fire plus whole periods, and the first visit at or
+    after nominal - period - EVENT_LATENCY fires it. The visit must be clear of
+    that bound by a few cycles, so that the rule cannot be off by one.
+    """
+    bound = fire + offset + delay - period - EVENT_LATENCY
+    turns = -(-(bound - fire) // period)
+    visit = fire + turns * period
+    assert visit - bound > 3 and bound + period - visit > 3, "visit too close to the bound"
+    return visit
