@@ -15,7 +15,7 @@ BUILDS   := inr_top $(UNITS)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test model clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants mutants-draw model clean
 
 all: lint elab test
 
@@ -54,6 +54,18 @@ test:
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
 	  $(if $(SEED),--seed $(SEED)) \
 	  --build $(BUILD)/sim
+
+# ------------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run on a copy of the tree
+# ------------------------------------------------------------------------------
+
+MUTANT_UNITS ?= alu bank csr ctx egress fault ingress slot track xbar retx
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs 4
+
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)
 
 # ------------------------------------------------------------------------------
 # Murphi models (outside CI)

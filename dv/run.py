@@ -17,6 +17,8 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
+from concurrent.futures import ProcessPoolExecutor
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -97,6 +99,7 @@ def benches_with(testcase):
 
 
 def run_bench(name, testcase, seed, build_root, listed):
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
     bench = load_bench(name)
     sources = []
     for filelist in bench.FILELISTS:
@@ -118,17 +121,39 @@ def run_bench(name, testcase, seed, build_root, listed):
 
     extra_env = {"PYTHONPATH": os.pathsep.join([str(DV), str(DV / name), os.environ.get("PYTHONPATH", "")])}
     sys.path[:0] = [str(DV), str(DV / name)]
-    results = runner.test(
-        test_module=",".join(bench.TEST_MODULES),
-        hdl_toplevel=bench.TOPLEVEL,
-        testcase=testcase,
-        seed=seed,
-        build_dir=build_dir,
-        test_dir=build_dir,
-        extra_env=extra_env,
-        log_file=build_dir / "test.log",
-    )
-    return count_results(name, results, listed)
+    results = build_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            test_module=",".join(bench.TEST_MODULES),
+            hdl_toplevel=bench.TOPLEVEL,
+            testcase=testcase,
+            seed=seed,
+            build_dir=build_dir,
+            test_dir=build_dir,
+            extra_env=extra_env,
+            log_file=build_dir / "test.log",
+        )
+    except Exception as error:
+        print(f"{name}: simulation ended early: {error}")
+
+    # A test that never reported, for example after an assertion stopped the
+    # simulator, counts as failed
+    passed, failed, known = count_results(name, results, listed) if results.exists() else ([], [], [])
+    for test in expected_tests(bench, name, testcase):
+        if test not in passed + failed + known:
+            (known if (name, test) in listed else failed).append(test)
+    return passed, failed, known
+
+
+def expected_tests(bench, name, testcase):
+    tests = []
+    for module in bench.TEST_MODULES:
+        source = (DV / name / f"{module}.py").read_text()
+        tests += re.findall(r"^@cocotb\.test\([^\n]*\)\s*\n(?:@[^\n]*\n)*async def (\w+)", source, re.M)
+    if testcase:
+        tests = [test for test in tests if test in testcase.split(",")]
+    return tests
 
 
 def main():
@@ -137,6 +162,7 @@ def main():
     parser.add_argument("--testcase", default=None)
     parser.add_argument("--seed", default=None)
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"))
+    parser.add_argument("--jobs", type=int, default=4, help="benches run at once")
     args = parser.parse_args()
 
     if args.benches:
@@ -151,19 +177,24 @@ def main():
 
     listed = known_issues()
     total_passed = total_failed = 0
-    for name in names:
-        try:
-            passed, failed, known = run_bench(name, args.testcase, args.seed, Path(args.build), listed)
-        except Exception as error:
-            print(f"{name}: build or run failed: {error}")
-            passed, failed, known = [], ["(build)"], []
-        for test in failed:
-            print(f"FAILED {name}::{test}")
-        for test in known:
-            print(f"KNOWN ISSUE {name}::{test} failed as listed in the README")
-        print(f"{name}: {len(passed)} passed, {len(failed)} failed, {len(known)} known issues")
-        total_passed += len(passed)
-        total_failed += len(failed)
+    with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {
+            name: pool.submit(run_bench, name, args.testcase, args.seed, Path(args.build), listed)
+            for name in names
+        }
+        for name, future in futures.items():
+            try:
+                passed, failed, known = future.result()
+            except Exception as error:
+                print(f"{name}: build or run failed: {error}")
+                passed, failed, known = [], ["(build)"], []
+            for test in failed:
+                print(f"FAILED {name}::{test}")
+            for test in known:
+                print(f"KNOWN ISSUE {name}::{test} failed as listed in the README")
+            print(f"{name}: {len(passed)} passed, {len(failed)} failed, {len(known)} known issues")
+            total_passed += len(passed)
+            total_failed += len(failed)
 
     print(f"{total_passed} passed, {total_failed} failed")
     if total_passed == 0:
