@@ -471,16 +471,55 @@ package inr_pkg;
     return (BEAT_IDX_W + 1)'((count + elem_count_t'(LANES - 1)) >> LANE_IDX_W);
   endfunction
 
+  // ============================================================================
+  // Header CRC
+  // ============================================================================
+
+  localparam int CRC_W = 32;
+  localparam int CRC_IN_W = CRC_BYTES * 8;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'h82F6_3B78;
+
+  typedef logic [CRC_W-1:0][CRC_IN_W-1:0] crc_matrix_t;
+
   // CRC-32C (Castagnoli, reflected 0x82F63B78) over the first 28 header bytes,
-  // initial value and final XOR 0xFFFFFFFF
-  function automatic logic [31:0] crc32c_header(input logic [CRC_BYTES*8-1:0] bytes);
-    logic [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    for (int bit_index = 0; bit_index < CRC_BYTES * 8; bit_index++) begin
-      if (crc[0] ^ bytes[bit_index]) crc = (crc >> 1) ^ 32'h82F6_3B78;
+  // initial value and final XOR 0xFFFFFFFF, one bit at a time. It serves
+  // constants and assertions only, because it synthesizes to a 224-deep chain.
+  function automatic logic [CRC_W-1:0] crc32c_serial(input logic [CRC_IN_W-1:0] bytes);
+    logic [CRC_W-1:0] crc;
+    crc = '1;
+    for (int bit_index = 0; bit_index < CRC_IN_W; bit_index++) begin
+      if (crc[0] ^ bytes[bit_index]) crc = (crc >> 1) ^ CRC_POLY;
       else crc = crc >> 1;
     end
     return ~crc;
+  endfunction
+
+  // Row k lists the header bits whose parity gives CRC bit k
+  function automatic crc_matrix_t crc_matrix();
+    crc_matrix_t                rows;
+    logic        [CRC_IN_W-1:0] feedback;
+    rows = '0;
+    for (int in_bit = 0; in_bit < CRC_IN_W; in_bit++) begin
+      feedback         = rows[0];
+      feedback[in_bit] = !feedback[in_bit];
+      for (int out_bit = 0; out_bit < CRC_W - 1; out_bit++) begin
+        rows[out_bit] = rows[out_bit+1] ^ (CRC_POLY[out_bit] ? feedback : '0);
+      end
+      rows[CRC_W-1] = CRC_POLY[CRC_W-1] ? feedback : '0;
+    end
+    return rows;
+  endfunction
+
+  localparam crc_matrix_t CRC_MATRIX = crc_matrix();
+  localparam logic [CRC_W-1:0] CRC_OF_ZERO = crc32c_serial('0);
+
+  // The same CRC as parity trees, which is what the logic uses
+  function automatic logic [CRC_W-1:0] crc32c_header(input logic [CRC_IN_W-1:0] bytes);
+    logic [CRC_W-1:0] crc;
+    for (int out_bit = 0; out_bit < CRC_W; out_bit++) begin
+      crc[out_bit] = CRC_OF_ZERO[out_bit] ^ (^(bytes & CRC_MATRIX[out_bit]));
+    end
+    return crc;
   endfunction
 
 endpackage

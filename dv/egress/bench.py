@@ -1,0 +1,7 @@
+# ==============================================================================
+# bench.py : egress testbench build settings
+# ==============================================================================
+
+TOPLEVEL = "inr_egress"
+FILELISTS = ["inr_egress.f"]
+TEST_MODULES = ["test_egress"]

@@ -1,0 +1,393 @@
+# ==============================================================================
+# test_egress.py : inr_egress unit tests
+# ==============================================================================
+
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import egress_model as m
+from egress_env import EgressBench
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+# Request to first-beat TVALID when the beat-0 event follows the request
+HEADER_LATENCY = 5
+
+DATA_TYPES = (m.DT_FP32, m.DT_BF16, m.DT_FP16, m.DT_E4M3, m.DT_E5M2, m.DT_INT32)
+WIDE_TYPES = (m.DT_FP32, m.DT_INT32)
+
+
+# ==============================================================================
+# Helpers
+# ==============================================================================
+
+async def start(dut, salt, **options):
+    bench = EgressBench(dut, SEED * 1000 + salt, **options)
+    Clock(dut.i_clk, 2, unit="ns").start(start_high=False)
+    bench.start_reset(4)
+    cocotb.start_soon(bench.run())
+    await cycles(bench, 6)
+    return bench
+
+
+async def cycles(bench, count):
+    for _ in range(count):
+        await FallingEdge(bench.dut.i_clk)
+
+
+async def finish(bench, limit=20000):
+    await bench.drain(limit)
+    bench.final_checks()
+    bench.dut._log.info(f"stats: {dict(bench.stats)}")
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+def packet_beats(elements):
+    return (m.HEADER_BYTES + 4 * elements + m.BEAT_BYTES - 1) // m.BEAT_BYTES
+
+
+class SlotPool:
+    def __init__(self, bench):
+        self.rng = bench.rng
+        self.free = list(range(512))
+        self.rng.shuffle(self.free)
+
+    def take(self):
+        return self.free.pop()
+
+    def give(self, slot):
+        self.free.insert(0, slot)
+
+
+def data_send(bench, pool, kind, elements, order="in_order", start=1, gap=(1, 1),
+              flag_rate=0.0, poison_beats=(), dtype=None, not_before=0):
+    rng = bench.rng
+    slot = pool.take()
+    gen = rng.randrange(16)
+    final = kind in (m.SEND_REPLAY, m.SEND_RESEND)
+    bench.new_image(slot, gen, flag_rate=flag_rate, poison_beats=poison_beats, final=final)
+    if dtype is None:
+        upward = kind in (m.SEND_UP_PARTIAL, m.SEND_RESEND)
+        dtype = rng.choice(DATA_TYPES if upward else WIDE_TYPES)
+    flags = rng.getrandbits(4) if kind in (m.SEND_RESULT_MCAST, m.SEND_REPLAY) else 0
+    request = bench.request(kind, slot, gen, elements, dtype=dtype, op=rng.randrange(3),
+                            flags=flags)
+    plan = [] if final else bench.event_plan(m.beats_of(elements), start, order, gap)
+    bench.queue_send(request, plan, not_before)
+    return request
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+@cocotb.test()
+async def test_crc_check_value(dut):
+    """CRC-32C model against its check value, then one header through the design."""
+    assert m.crc32c(b"123456789") == 0xE3069283
+    bench = await start(dut, 1)
+    bench.queue_ctrl(bench.random_ctrl())
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_partial_in_order(dut):
+    """Cut-through partials with in-order events: latency and one beat per cycle."""
+    bench = await start(dut, 2, pipe_depth=0)
+    pool = SlotPool(bench)
+    for elements in (1, 24, 25, 31, 32, 33, 56, 57, 64, 100, 1000, 1023, 1024):
+        request = data_send(bench, pool, m.SEND_UP_PARTIAL, elements, not_before=bench.now + 1)
+        await bench.drain()
+        key = request.key()
+        latency = bench.first_valid[key] - bench.issued[key]["cycle"]
+        span = bench.last_accept[key] - bench.first_valid[key] + 1
+        dut._log.info(f"{elements} elements: header after {latency} cycles, "
+                      f"{packet_beats(elements)} beats in {span} cycles")
+        if latency > HEADER_LATENCY:
+            bench.error(f"{elements} elements: header TVALID {latency} cycles after the request")
+        if span != packet_beats(elements):
+            bench.error(f"{elements} elements: {packet_beats(elements)} beats took {span} cycles")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_cut_through_out_of_order(dut):
+    """Partials and result multicasts with final beats out of order, under backpressure."""
+    bench = await start(dut, 3)
+    bench.tready_prob = [0.7, 0.5, 0.9, 0.8]
+    pool = SlotPool(bench)
+    orders = ("local", "random", "reverse", "in_order")
+    for index in range(48):
+        kind = m.SEND_UP_PARTIAL if index % 3 else m.SEND_RESULT_MCAST
+        elements = bench.rng.choice((1, 20, 25, 32, 64, 200, 513, 1000, 1024))
+        data_send(bench, pool, kind, elements, order=orders[index % 4],
+                  start=bench.rng.randint(0, 6), gap=(0, 3), flag_rate=0.2,
+                  not_before=index * 25)
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_root_multicast(dut):
+    """Root multicasts wait for every beat and carry the OR of the flags."""
+    bench = await start(dut, 4)
+    bench.tready_prob = [0.9, 0.6, 1.0, 0.75]
+    pool = SlotPool(bench)
+    for index in range(32):
+        elements = bench.rng.choice((1, 24, 31, 33, 250, 777, 1024))
+        data_send(bench, pool, m.SEND_ROOT_MCAST, elements,
+                  order=bench.rng.choice(("random", "local", "in_order")),
+                  start=bench.rng.randint(1, 10), gap=(0, 2), flag_rate=0.15,
+                  not_before=index * 30)
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_replay_resend(dut):
+    """Replays and resends read the slot back, unicast, at one beat per cycle."""
+    bench = await start(dut, 5, pipe_depth=0)
+    pool = SlotPool(bench)
+    request = data_send(bench, pool, m.SEND_REPLAY, 1024, not_before=bench.now + 1)
+    await bench.drain()
+    key = request.key()
+    span = bench.last_accept[key] - bench.first_valid[key] + 1
+    dut._log.info(f"1024-element replay: {packet_beats(1024)} beats in {span} cycles, "
+                  f"header after {bench.first_valid[key] - bench.issued[key]['cycle']} cycles")
+    if span != packet_beats(1024):
+        bench.error(f"read-back replay took {span} cycles for {packet_beats(1024)} beats")
+
+    bench.tready_prob = [0.6, 0.8, 0.9, 0.5]
+    bench.rd_ready_prob = 0.8
+    base = bench.now
+    for index in range(40):
+        kind = m.SEND_REPLAY if index % 2 else m.SEND_RESEND
+        data_send(bench, pool, kind, bench.rng.randint(1, 1024), not_before=base + index * 12)
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_context_exhaustion(dut):
+    """More sends than contexts: the rest wait in the pending queue and poll the bank."""
+    bench = await start(dut, 6)
+    pool = SlotPool(bench)
+    for index in range(20):
+        kind = (m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST, m.SEND_RESULT_MCAST)[index % 3]
+        data_send(bench, pool, kind, 1024, order=bench.rng.choice(("in_order", "local")),
+                  start=20 + 3 * index, gap=(1, 2), flag_rate=0.1)
+    await finish(bench)
+    if bench.stats["reads_not_final"] == 0:
+        bench.error("no late-bound send polled a beat that was not final yet")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_dropped_replays(dut):
+    """Replays and resends with no free context and a waiting send are dropped."""
+    bench = await start(dut, 7)
+    pool = SlotPool(bench)
+
+    # Eight held partials, then two that wait, then retries that must drop
+    for _ in range(8):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=400)
+    for _ in range(2):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=400)
+    retries = [data_send(bench, pool, kind, 300)
+               for kind in (m.SEND_REPLAY, m.SEND_RESEND, m.SEND_REPLAY, m.SEND_RESEND)]
+    await finish(bench)
+    for request in retries:
+        if bench.dones[request.key()]["sent"]:
+            bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} was not dropped")
+
+    # With the pending queue empty, a replay waits instead
+    for _ in range(8):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=200)
+    waiting = data_send(bench, pool, m.SEND_REPLAY, 300)
+    await finish(bench)
+    if not bench.dones[waiting.key()]["sent"]:
+        bench.error("a replay that found the pending queue empty was dropped")
+    if bench.drop_count != len(retries):
+        bench.error(f"{bench.drop_count} drops counted, expected {len(retries)}")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_poison(dut):
+    """A poisoned beat, from an event or a read-back, ends its packet with discard."""
+    bench = await start(dut, 8)
+    bench.tready_prob = [0.8] * 4
+    pool = SlotPool(bench)
+    sends = [
+        (m.SEND_UP_PARTIAL, 1024, "in_order", (5,)),
+        (m.SEND_UP_PARTIAL, 1024, "reverse", (31,)),
+        (m.SEND_UP_PARTIAL, 40, "in_order", (1,)),
+        (m.SEND_ROOT_MCAST, 700, "random", (0, 9)),
+        (m.SEND_RESULT_MCAST, 33, "in_order", (1,)),
+        (m.SEND_REPLAY, 512, "in_order", (15,)),
+        (m.SEND_RESEND, 1, "in_order", (0,)),
+        (m.SEND_UP_PARTIAL, 300, "in_order", ()),
+    ]
+    for index, (kind, elements, order, poison) in enumerate(sends):
+        data_send(bench, pool, kind, elements, order=order, poison_beats=poison,
+                  not_before=index * 40)
+    await finish(bench)
+    if bench.discard_count != 7:
+        bench.error(f"{bench.discard_count} discards counted, expected 7")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_control_packets(dut):
+    """Control queue room, order per port, and the queue full with every port stalled."""
+    bench = await start(dut, 9)
+    if int(dut.o_ctrl_free.value) != m.CTRL_QUEUE_DEPTH:
+        bench.error(f"o_ctrl_free {int(dut.o_ctrl_free.value)} after reset")
+    bench.tready_prob = [0.0] * 4
+    for _ in range(48):
+        bench.queue_ctrl(bench.random_ctrl())
+    await cycles(bench, 80)
+    if bench.stats["min_ctrl_free"] != 0:
+        bench.error("the control queue never filled with every port stalled")
+    bench.tready_prob = [0.5, 0.7, 0.3, 0.9]
+    await bench.drain()
+    await cycles(bench, 4)
+    if int(dut.o_ctrl_free.value) != m.CTRL_QUEUE_DEPTH:
+        bench.error(f"o_ctrl_free {int(dut.o_ctrl_free.value)} when idle")
+
+    # Mixed with data packets
+    pool = SlotPool(bench)
+    base = bench.now
+    for index in range(24):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, bench.rng.randint(1, 400),
+                  order="local", not_before=base + index * 10)
+        bench.queue_ctrl(bench.random_ctrl(), not_before=base + index * 10)
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_done_backpressure(dut):
+    """Send-dones taken slowly while a full pending queue drains into the contexts."""
+    bench = await start(dut, 10)
+    pool = SlotPool(bench)
+    retained = []
+    for _ in range(6):
+        slot = pool.take()
+        bench.new_image(slot, bench.rng.randrange(16), final=True)
+        retained.append(slot)
+    for round_index in range(3):
+        bench.done_stall_prob = 0.0
+        for index in range(48):
+            if index % 4 == 3:
+                slot = bench.rng.choice(retained)
+                kind = bench.rng.choice((m.SEND_REPLAY, m.SEND_RESEND))
+                request = bench.request(kind, slot, bench.images[slot].gen,
+                                        bench.rng.randint(1, 24))
+                bench.queue_send(request, [])
+            else:
+                data_send(bench, pool, m.SEND_UP_PARTIAL, bench.rng.randint(1, 24),
+                          order="random", start=120, gap=(0, 1))
+        await cycles(bench, 100)
+        bench.done_stall_prob = 0.9
+        await bench.drain(40000)
+    await finish(bench, limit=40000)
+
+
+async def random_traffic(bench, operations, control=True):
+    rng = bench.rng
+    pool = SlotPool(bench)
+    retained = []
+    for _ in range(8):
+        slot = pool.take()
+        bench.new_image(slot, rng.randrange(16), flag_rate=0.3,
+                        poison_beats=(rng.randrange(32),) if rng.random() < 0.2 else (),
+                        final=True)
+        retained.append(slot)
+    base = bench.now
+    for index in range(operations):
+        when = base + index * rng.randint(3, 14)
+        choice = rng.random()
+        if choice < 0.2:
+            slot = rng.choice(retained)
+            image = bench.images[slot]
+            kind = rng.choice((m.SEND_REPLAY, m.SEND_RESEND))
+            dtype = rng.choice(WIDE_TYPES)
+            request = bench.request(kind, slot, image.gen, rng.randint(1, 1024), dtype=dtype,
+                                    flags=rng.getrandbits(4) if kind == m.SEND_REPLAY else 0)
+            bench.queue_send(request, [], when)
+        else:
+            kind = rng.choice((m.SEND_UP_PARTIAL, m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST,
+                               m.SEND_RESULT_MCAST))
+            poison = (rng.randrange(32),) if rng.random() < 0.05 else ()
+            data_send(bench, pool, kind, rng.randint(1, 1024),
+                      order=rng.choice(("in_order", "local", "random")),
+                      start=rng.randint(0, 40), gap=(0, 3), flag_rate=0.2,
+                      poison_beats=poison, not_before=when)
+        if control and rng.random() < 0.3:
+            bench.queue_ctrl(bench.random_ctrl(), when)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Every kind of send and control packet with backpressure everywhere."""
+    bench = await start(dut, 11)
+    bench.tready_prob = [0.8, 0.6, 0.95, 0.7]
+    bench.rd_ready_prob = 0.85
+    bench.done_stall_prob = 0.3
+    await random_traffic(bench, 300)
+    await finish(bench, limit=80000)
+
+
+@cocotb.test()
+async def test_random_traffic_slow_bank(dut):
+    """Random traffic with a read-back latency of eight cycles."""
+    bench = await start(dut, 12, rd_latency=8)
+    bench.tready_prob = [0.9, 0.9, 0.7, 1.0]
+    bench.done_stall_prob = 0.2
+    await random_traffic(bench, 160)
+    await finish(bench, limit=80000)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in mid-traffic, then a send and a control packet in the first cycle after."""
+    bench = await start(dut, 13, pipe_depth=0)
+    bench.tready_prob = [0.7] * 4
+    await random_traffic(bench, 80)
+    await cycles(bench, 300)
+    pool = SlotPool(bench)
+
+    def first_cycle():
+        data_send(bench, pool, m.SEND_UP_PARTIAL, 100)
+        bench.queue_ctrl(bench.random_ctrl())
+
+    bench.start_reset(3, then=first_cycle)
+    await cycles(bench, 5)
+    await finish(bench)
+    if len(bench.observed) != 2:
+        bench.error(f"{len(bench.observed)} packets after reset, expected 2")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_four_port_readback(dut):
+    """Four root multicasts read back together, measured in beats per cycle."""
+    bench = await start(dut, 14)
+    for phases in ((0, 1, 2, 3), (0, 0, 0, 0)):
+        requests = []
+        rows = bench.rng.sample(range(128), len(phases))
+        for row, phase in zip(rows, phases):
+            slot = 4 * row + phase
+            bench.new_image(slot, bench.rng.randrange(16))
+            request = bench.request(m.SEND_ROOT_MCAST, slot, bench.images[slot].gen, 1024,
+                                    dtype=m.DT_FP32)
+            bench.queue_send(request, bench.event_plan(32, start=2))
+            requests.append(request)
+        await bench.drain()
+        spans = [bench.last_accept[request.key()] - bench.first_valid[request.key()] + 1
+                 for request in requests]
+        starts = [bench.first_valid[request.key()] for request in requests]
+        rate = sum(packet_beats(1024) / span for span in spans)
+        dut._log.info(f"slot phases {phases}: packets start at {starts} and take {spans} "
+                      f"cycles, {rate:.2f} beats per cycle over four ports")
+    await finish(bench)

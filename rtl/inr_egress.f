@@ -1,0 +1,9 @@
+inr_pkg.sv
+inr_fifo.sv
+inr_ram_1r1w.sv
+inr_egress_pkg.sv
+inr_egress_ctx.sv
+inr_egress_pending.sv
+inr_egress_done_queue.sv
+inr_egress_port.sv
+inr_egress.sv

@@ -1,0 +1,99 @@
+// ==============================================================================
+// inr_egress_pending.sv : pending-send queue in RAM with a head register
+// ==============================================================================
+
+module inr_egress_pending
+  import inr_pkg::*;
+#(
+    parameter  int DEPTH   = SLOTS,
+    localparam int ADDR_W  = $clog2(DEPTH),
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_push,
+    input send_req_t i_push_req,
+
+    output logic      o_head_valid,
+    output send_req_t o_head,
+    input  logic      i_pop,
+
+    output logic [COUNT_W-1:0] o_count
+);
+
+  logic      [ ADDR_W-1:0] wr_ptr_r;
+  logic      [ ADDR_W-1:0] rd_ptr_r;
+  logic      [COUNT_W-1:0] stored_r;
+  logic                    fetch;
+  logic                    fetch_r;
+  logic                    head_valid_r;
+  send_req_t               head_r;
+  send_req_t               ram_data;
+
+  // ============================================================================
+  // Storage
+  // ============================================================================
+
+  inr_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(send_req_t))
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (fetch),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(ram_data),
+      .i_wr_en  (i_push),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(i_push_req)
+  );
+
+  // ============================================================================
+  // Head prefetch
+  // ============================================================================
+
+  // The RAM reads one cycle after its address, so a fetch is started only
+  // when the head register will be free by the time the word arrives.
+  assign fetch = stored_r != '0 && !fetch_r && (!head_valid_r || i_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r     <= '0;
+      rd_ptr_r     <= '0;
+      stored_r     <= '0;
+      fetch_r      <= 1'b0;
+      head_valid_r <= 1'b0;
+    end else begin
+      fetch_r <= fetch;
+      if (i_push) wr_ptr_r <= (wr_ptr_r == ADDR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+      if (fetch) rd_ptr_r <= (rd_ptr_r == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+      stored_r <= stored_r + COUNT_W'(i_push) - COUNT_W'(fetch);
+      if (fetch_r) head_valid_r <= 1'b1;
+      else if (i_pop) head_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_r) head_r <= ram_data;
+  end
+
+  assign o_head_valid = head_valid_r;
+  assign o_head = head_r;
+  assign o_count = stored_r + COUNT_W'(fetch_r) + COUNT_W'(head_valid_r);
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> int'(o_count) < DEPTH);
+
+  a_pop_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r);
+
+  a_fetch_lands_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> !head_valid_r);
+`endif
+
+endmodule

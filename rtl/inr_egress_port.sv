@@ -1,0 +1,704 @@
+// ==============================================================================
+// inr_egress_port.sv : one egress port with its two send contexts
+// ==============================================================================
+
+module inr_egress_port
+  import inr_pkg::*;
+  import inr_egress_pkg::*;
+#(
+    parameter int PORT_ID      = 0,
+    parameter int WINDOW_BEATS = 8,
+    parameter int POLL_DELAY   = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Binding
+    input  logic      [  CTX_PER_PORT-1:0] i_bind_valid,
+    input  send_req_t                      i_bind_req,
+    input  logic                           i_bind_late,
+    input  logic      [BEATS_PER_SLOT-1:0] i_bind_known,
+    input  flags_t                         i_bind_flags,
+    input  logic      [  CTX_PER_PORT-1:0] i_crc_valid,
+    input  logic      [         CRC_W-1:0] i_crc,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_free,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_busy,
+    output slot_t     [  CTX_PER_PORT-1:0] o_ctx_slot,
+    output gen_t      [  CTX_PER_PORT-1:0] o_ctx_gen,
+
+    // Matched final-beat events
+    input logic       [BANKS-1:0]                   i_evt_valid,
+    input final_evt_t [BANKS-1:0]                   i_evt,
+    input logic       [BANKS-1:0][CTX_PER_PORT-1:0] i_evt_match,
+
+    // Read-back
+    output logic                    o_rd_valid,
+    output rdreq_t                  o_rd,
+    output logic   [BANK_SEL_W-1:0] o_rd_bank,
+    input  logic                    i_rd_grant,
+    input  logic   [     BANKS-1:0] i_rsp_valid,
+    input  rdrsp_t [     BANKS-1:0] i_rsp,
+
+    // Control packets
+    input  logic       i_ctrl_valid,
+    input  ctrl_beat_t i_ctrl,
+    output logic       o_ctrl_want,
+    input  logic       i_ctrl_grant,
+
+    // Send-done
+    output logic       [CTX_PER_PORT-1:0] o_done_req,
+    output send_done_t [CTX_PER_PORT-1:0] o_done,
+    input  logic       [CTX_PER_PORT-1:0] i_done_ack,
+
+    // AXI4-Stream
+    output logic                     o_tvalid,
+    input  logic                     i_tready,
+    output logic [  AXIS_DATA_W-1:0] o_tdata,
+    output logic [  AXIS_KEEP_W-1:0] o_tkeep,
+    output logic                     o_tlast,
+    output logic [EGRESS_USER_W-1:0] o_tuser
+);
+
+  localparam int ENTRY_W = $clog2(WINDOW_BEATS);
+  localparam int UPPER_W = BEAT_COUNT_W - ENTRY_W;
+  localparam int OUT_DEPTH = 3;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int POLL_W = $clog2(POLL_DELAY + 1);
+  localparam int ARB_W = 2;
+  localparam logic [ARB_W-1:0] ARB_CTRL = ARB_W'(CTX_PER_PORT);
+
+  if (WINDOW_BEATS != 2 ** ENTRY_W || WINDOW_BEATS > BEATS_PER_SLOT) begin : g_window_check
+    $error("inr_egress_port: WINDOW_BEATS must be a power of two up to BEATS_PER_SLOT");
+  end
+
+  // ============================================================================
+  // Send contexts
+  // ============================================================================
+
+  ctx_state_e                                        ctx_state       [CTX_PER_PORT];
+  logic                                              ctx_eligible    [CTX_PER_PORT];
+  send_req_t                                         ctx_req         [CTX_PER_PORT];
+  logic                                              ctx_late        [CTX_PER_PORT];
+  logic       [         CRC_W-1:0]                   ctx_crc         [CTX_PER_PORT];
+  logic       [  BEAT_COUNT_W-1:0]                   ctx_beats       [CTX_PER_PORT];
+  logic                                              ctx_flush       [CTX_PER_PORT];
+  logic       [BEATS_PER_SLOT-1:0]                   ctx_known       [CTX_PER_PORT];
+  flags_t                                            ctx_flags       [CTX_PER_PORT];
+  logic       [  CTX_PER_PORT-1:0]                   probe_valid;
+  beat_idx_t                                         probe_beat      [CTX_PER_PORT];
+  logic       [  CTX_PER_PORT-1:0]                   probe_grant;
+  logic       [  CTX_PER_PORT-1:0]                   rd_issue;
+  logic       [  CTX_PER_PORT-1:0]                   rsp_to_ctx;
+  logic       [  CTX_PER_PORT-1:0]                   activate;
+  logic       [  CTX_PER_PORT-1:0]                   finish;
+  logic       [         BANKS-1:0][CTX_PER_PORT-1:0] evt_for_ctx;
+  beat_idx_t  [         BANKS-1:0]                   evt_beat;
+  flags_t     [         BANKS-1:0]                   evt_flags;
+  logic                                              finish_poisoned;
+
+  // Active packet and read-back response, used by the contexts
+  logic                                              active_r;
+  logic       [     CTX_SEL_W-1:0]                   active_sel_r;
+  logic                                              rsp_valid;
+  rdrsp_t                                            rsp;
+  logic       [     CTX_SEL_W-1:0]                   rsp_sel;
+
+  assign rsp_sel = rsp.tag[SEND_CTX_W-1-:CTX_SEL_W];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_evt_fields
+    assign evt_beat[bank]    = i_evt[bank].beat;
+    assign evt_flags[bank]   = i_evt[bank].flags;
+    assign evt_for_ctx[bank] = i_evt_valid[bank] ? i_evt_match[bank] : '0;
+  end
+
+  for (genvar sel = 0; sel < CTX_PER_PORT; sel++) begin : g_ctx
+    logic [BANKS-1:0] evt_valid;
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_evt
+      assign evt_valid[bank] = evt_for_ctx[bank][sel];
+    end
+
+    assign rsp_to_ctx[sel] = rsp_valid && rsp_sel == CTX_SEL_W'(sel);
+
+    inr_egress_ctx #(
+        .POLL_DELAY(POLL_DELAY)
+    ) u_ctx (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_bind_valid     (i_bind_valid[sel]),
+        .i_bind_req       (i_bind_req),
+        .i_bind_late      (i_bind_late),
+        .i_bind_known     (i_bind_known),
+        .i_bind_flags     (i_bind_flags),
+        .i_crc_valid      (i_crc_valid[sel]),
+        .i_crc            (i_crc),
+        .i_evt_valid      (evt_valid),
+        .i_evt_beat       (evt_beat),
+        .i_evt_flags      (evt_flags),
+        .i_rsp_valid      (rsp_to_ctx[sel]),
+        .i_rsp_beat       (rsp.beat),
+        .i_rsp_final      (rsp.final_beat),
+        .i_rsp_flags      (rsp.flags),
+        .i_rd_issue       (rd_issue[sel]),
+        .i_probe_grant    (probe_grant[sel]),
+        .o_probe_valid    (probe_valid[sel]),
+        .o_probe_beat     (probe_beat[sel]),
+        .i_activate       (activate[sel]),
+        .i_finish         (finish[sel]),
+        .i_finish_poisoned(finish_poisoned),
+        .i_done_ack       (i_done_ack[sel]),
+        .o_state          (ctx_state[sel]),
+        .o_free           (o_ctx_free[sel]),
+        .o_eligible       (ctx_eligible[sel]),
+        .o_req            (ctx_req[sel]),
+        .o_late           (ctx_late[sel]),
+        .o_crc            (ctx_crc[sel]),
+        .o_beats          (ctx_beats[sel]),
+        .o_flush          (ctx_flush[sel]),
+        .o_known          (ctx_known[sel]),
+        .o_flags          (ctx_flags[sel]),
+        .o_done           (o_done[sel])
+    );
+
+    assign o_ctx_busy[sel] = ctx_state[sel] != CTX_IDLE;
+    assign o_ctx_slot[sel] = ctx_req[sel].slot;
+    assign o_ctx_gen[sel]  = ctx_req[sel].gen;
+    assign o_done_req[sel] = ctx_state[sel] == CTX_FINISH;
+  end
+
+  // ============================================================================
+  // Active packet
+  // ============================================================================
+
+  send_req_t                      act_req;
+  logic      [  BEAT_COUNT_W-1:0] act_beats;
+  logic                           act_flush;
+  logic      [BEATS_PER_SLOT-1:0] act_known;
+  logic                           poll_mode;
+  logic                           poll_ready;
+  flags_t                         act_hdr_flags;
+  wire_hdr_t                      act_hdr;
+  logic      [  BEAT_COUNT_W-1:0] next_r;
+  logic      [       ENTRY_W-1:0] head;
+  logic      [        POLL_W-1:0] backoff_r;
+  logic                           poison_acc_r;
+
+  assign act_req = ctx_req[active_sel_r];
+  assign act_beats = ctx_beats[active_sel_r];
+  assign act_flush = ctx_flush[active_sel_r];
+  assign act_known = ctx_known[active_sel_r];
+  assign head = next_r[ENTRY_W-1:0];
+
+  // Sends bound late and replays read every beat without waiting for an event
+  assign poll_mode = ctx_late[active_sel_r] || act_req.kind == SEND_REPLAY ||
+      act_req.kind == SEND_RESEND;
+  assign poll_ready = poll_mode && backoff_r == '0;
+
+  always_comb begin
+    unique case (act_req.kind)
+      SEND_ROOT_MCAST:                act_hdr_flags = ctx_flags[active_sel_r];
+      SEND_RESULT_MCAST, SEND_REPLAY: act_hdr_flags = act_req.flags;
+      default:                        act_hdr_flags = '0;
+    endcase
+  end
+
+  always_comb begin
+    act_hdr       = data_header(act_req);
+    act_hdr.flags = act_hdr_flags;
+    act_hdr.crc   = ctx_crc[active_sel_r] ^ flags_crc(act_hdr_flags);
+  end
+
+  // ============================================================================
+  // Beat window
+  // ============================================================================
+
+  // Entry e holds the beat of the window [next, next + WINDOW_BEATS) whose
+  // low bits equal e.
+  entry_state_e                    entry_state_r    [WINDOW_BEATS];
+  lanes_t                          entry_data_r     [WINDOW_BEATS];
+  logic                            entry_poison_r   [WINDOW_BEATS];
+  logic         [BEAT_COUNT_W-1:0] entry_beat       [WINDOW_BEATS];
+  logic         [     UPPER_W-1:0] entry_upper_r    [WINDOW_BEATS];
+  logic         [WINDOW_BEATS-1:0] entry_in_range_r;
+  logic         [WINDOW_BEATS-1:0] entry_known;
+  logic         [WINDOW_BEATS-1:0] entry_candidate;
+  logic         [WINDOW_BEATS-1:0] evt_write;
+  logic         [WINDOW_BEATS-1:0] rsp_write;
+  logic         [       BANKS-1:0] evt_window;
+  logic         [     ENTRY_W-1:0] evt_entry        [       BANKS];
+  logic                            rsp_window;
+  logic         [     ENTRY_W-1:0] rsp_entry;
+
+  // Each entry keeps the upper bits of its beat, which step by one window
+  // when the entry is consumed, so no adder sits in front of the read pick.
+  for (genvar entry = 0; entry < WINDOW_BEATS; entry++) begin : g_entry_map
+    assign entry_beat[entry] = {entry_upper_r[entry], ENTRY_W'(entry)};
+    assign entry_known[entry] = act_known[entry_beat[entry][BEAT_IDX_W-1:0]];
+    assign entry_candidate[entry] = active_r && entry_state_r[entry] == ENTRY_EMPTY &&
+        entry_in_range_r[entry] && (entry_known[entry] || poll_ready);
+  end
+
+  // Events and responses that land in the window
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_evt_window
+    assign evt_entry[bank] = i_evt[bank].beat[ENTRY_W-1:0];
+    assign evt_window[bank] = active_r && evt_for_ctx[bank][active_sel_r] &&
+        entry_beat[evt_entry[bank]] == BEAT_COUNT_W'(i_evt[bank].beat) &&
+        entry_in_range_r[evt_entry[bank]] && entry_state_r[evt_entry[bank]] != ENTRY_VALID;
+  end
+
+  assign rsp_entry = rsp.beat[ENTRY_W-1:0];
+  assign rsp_window = rsp_valid && active_r && rsp_sel == active_sel_r &&
+      entry_beat[rsp_entry] == BEAT_COUNT_W'(rsp.beat) &&
+      entry_state_r[rsp_entry] == ENTRY_REQUESTED;
+
+  always_comb begin
+    evt_write = '0;
+    rsp_write = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (evt_window[bank]) evt_write[evt_entry[bank]] = 1'b1;
+    end
+    if (rsp_window) rsp_write[rsp_entry] = 1'b1;
+  end
+
+  // ============================================================================
+  // Read-back requests
+  // ============================================================================
+
+  logic                         data_rd;
+  logic      [     ENTRY_W-1:0] data_entry;
+  logic      [WINDOW_BEATS-1:0] data_pick;
+  logic      [     UPPER_W-1:0] data_upper;
+  logic                         probe_rd;
+  logic      [   CTX_SEL_W-1:0] probe_sel;
+  logic      [   CTX_SEL_W-1:0] rd_sel;
+  slot_t                        rd_slot;
+  beat_idx_t                    rd_beat;
+  logic                         rd_load;
+  logic                         rd_take;
+  logic                         rd_valid_r;
+  rdreq_t                       rd_r;
+  logic      [  BANK_SEL_W-1:0] rd_bank_r;
+
+  // Lowest beat of the window first: entries at or above the head, then the
+  // ones that wrapped
+  always_comb begin
+    logic [WINDOW_BEATS-1:0] above;
+    logic [WINDOW_BEATS-1:0] pool;
+
+    for (int entry = 0; entry < WINDOW_BEATS; entry++) begin
+      above[entry] = entry_candidate[entry] && ENTRY_W'(entry) >= head;
+    end
+    pool = (above != '0) ? above : entry_candidate;
+
+    data_pick = '0;
+    for (int entry = WINDOW_BEATS - 1; entry >= 0; entry--) begin
+      if (pool[entry]) data_pick = WINDOW_BEATS'(1) << entry;
+    end
+  end
+
+  assign data_rd = |entry_candidate;
+
+  always_comb begin
+    data_entry = '0;
+    data_upper = '0;
+    for (int entry = 0; entry < WINDOW_BEATS; entry++) begin
+      if (data_pick[entry]) begin
+        data_entry = data_entry | ENTRY_W'(entry);
+        data_upper = data_upper | entry_upper_r[entry];
+      end
+    end
+  end
+
+  always_comb begin
+    probe_rd  = 1'b0;
+    probe_sel = '0;
+    for (int sel = CTX_PER_PORT - 1; sel >= 0; sel--) begin
+      if (probe_valid[sel]) begin
+        probe_rd  = 1'b1;
+        probe_sel = CTX_SEL_W'(sel);
+      end
+    end
+  end
+
+  assign rd_sel  = data_rd ? active_sel_r : probe_sel;
+  assign rd_slot = ctx_req[rd_sel].slot;
+  assign rd_beat = data_rd ? BEAT_IDX_W'({data_upper, data_entry}) : probe_beat[probe_sel];
+
+  // The request waits here until its bank takes it, and its entry is marked
+  // requested on the way in, so the next pick cannot choose the same beat.
+  assign rd_load = !rd_valid_r || i_rd_grant;
+  assign rd_take = rd_load && (data_rd || probe_rd);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rd_valid_r <= 1'b0;
+    else if (rd_load) rd_valid_r <= data_rd || probe_rd;
+    if (rd_take) begin
+      rd_r.slot <= rd_slot;
+      rd_r.beat <= rd_beat;
+      rd_r.tag  <= {rd_sel, PORT_W'(PORT_ID)};
+      rd_bank_r <= bank_of(rd_slot, rd_beat);
+    end
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd = rd_r;
+  assign o_rd_bank = rd_bank_r;
+
+  always_comb begin
+    rd_issue    = '0;
+    probe_grant = '0;
+    if (rd_take) begin
+      rd_issue[rd_sel] = 1'b1;
+      if (!data_rd) probe_grant[probe_sel] = 1'b1;
+    end
+  end
+
+  // Responses of this port, at most one per cycle
+  logic [BANKS-1:0] rsp_hit;
+
+  always_comb begin
+    rsp = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      rsp_hit[bank] = i_rsp_valid[bank] && i_rsp[bank].tag[PORT_W-1:0] == PORT_W'(PORT_ID);
+      if (rsp_hit[bank]) rsp = rsp | i_rsp[bank];
+    end
+  end
+
+  assign rsp_valid = |rsp_hit;
+
+  // ============================================================================
+  // Beat issue and packet arbitration
+  // ============================================================================
+
+  logic                     s1_valid_r;
+  token_e                   s1_token_r;
+  logic                     s1_last_r;
+  logic                     s1_poison_r;
+  lanes_t                   s1_data_r;
+  logic   [OUT_COUNT_W-1:0] out_count;
+  logic                     credit;
+  logic                     data_issue;
+  logic                     flush_issue;
+  logic                     last_issue;
+  logic                     ctrl_issue;
+  logic                     arb_ctx;
+  logic   [  CTX_SEL_W-1:0] arb_sel;
+  logic   [      ARB_W-1:0] arb_last_r;
+  logic   [ CTX_PER_PORT:0] arb_request;
+  logic   [      ARB_W-1:0] arb_winner;
+  logic                     arb_any;
+  logic   [  CTX_SEL_W-1:0] arb_ctx_winner;
+  logic                     arb_ctx_any;
+
+  // Credits cover the beat in S1 and every beat in the output queue
+  assign credit = int'(out_count) + int'(s1_valid_r) < OUT_DEPTH;
+
+  assign data_issue = active_r && entry_in_range_r[head] && entry_state_r[head] == ENTRY_VALID &&
+      credit;
+  assign flush_issue = active_r && next_r == act_beats && act_flush && credit;
+  assign last_issue = flush_issue || (data_issue && next_r == act_beats - 1'b1 && !act_flush);
+  assign finish_poisoned = poison_acc_r || (data_issue && entry_poison_r[head]);
+
+  always_comb begin
+    finish = '0;
+    if (last_issue) finish[active_sel_r] = 1'b1;
+  end
+
+  // Round robin over both contexts and the control queue, at packet boundaries.
+  // The control packet goes to the lowest port that wants it, and a port that
+  // loses it falls back to the pick among its contexts alone.
+  always_comb begin
+    logic [ARB_W-1:0] candidate;
+
+    for (int sel = 0; sel < CTX_PER_PORT; sel++) begin
+      arb_request[sel] = !active_r && ctx_eligible[sel];
+    end
+    arb_request[CTX_PER_PORT] = !active_r && i_ctrl_valid && credit;
+
+    arb_winner                = '0;
+    arb_any                   = 1'b0;
+    arb_ctx_winner            = '0;
+    arb_ctx_any               = 1'b0;
+    candidate                 = arb_last_r;
+    for (int step = 0; step <= CTX_PER_PORT; step++) begin
+      candidate = (candidate == ARB_CTRL) ? '0 : candidate + 1'b1;
+      if (arb_request[candidate] && !arb_any) begin
+        arb_winner = candidate;
+        arb_any    = 1'b1;
+      end
+      if (arb_request[candidate] && candidate != ARB_CTRL && !arb_ctx_any) begin
+        arb_ctx_winner = CTX_SEL_W'(candidate);
+        arb_ctx_any    = 1'b1;
+      end
+    end
+  end
+
+  assign o_ctrl_want = arb_any && arb_winner == ARB_CTRL;
+  assign ctrl_issue = o_ctrl_want && i_ctrl_grant;
+  assign arb_ctx = o_ctrl_want ? !i_ctrl_grant && arb_ctx_any : arb_any;
+  assign arb_sel = o_ctrl_want ? arb_ctx_winner : arb_winner[CTX_SEL_W-1:0];
+
+  always_comb begin
+    activate = '0;
+    if (arb_ctx) activate[arb_sel] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r     <= 1'b0;
+      active_sel_r <= '0;
+      next_r       <= '0;
+      poison_acc_r <= 1'b0;
+      backoff_r    <= '0;
+      arb_last_r   <= ARB_CTRL;
+    end else begin
+      if (ctrl_issue) arb_last_r <= ARB_CTRL;
+      else if (arb_ctx) arb_last_r <= ARB_W'(arb_sel);
+
+      if (arb_ctx) begin
+        active_r     <= 1'b1;
+        active_sel_r <= arb_sel;
+        next_r       <= '0;
+        poison_acc_r <= 1'b0;
+      end else begin
+        if (data_issue) begin
+          next_r       <= next_r + 1'b1;
+          poison_acc_r <= poison_acc_r || entry_poison_r[head];
+        end
+        if (last_issue) active_r <= 1'b0;
+      end
+
+      if (arb_ctx) backoff_r <= '0;
+      else if (rsp_window && !rsp.final_beat) backoff_r <= POLL_W'(POLL_DELAY);
+      else if (backoff_r != '0) backoff_r <= backoff_r - 1'b1;
+    end
+  end
+
+  // ============================================================================
+  // Window entries
+  // ============================================================================
+
+  for (genvar entry = 0; entry < WINDOW_BEATS; entry++) begin : g_entry
+    logic   [       BANKS-1:0] evt_hit;
+    lanes_t                    evt_data;
+    logic                      evt_poison;
+    logic   [BEAT_COUNT_W-1:0] next_beat;
+
+    assign next_beat = {entry_upper_r[entry] + 1'b1, ENTRY_W'(entry)};
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        entry_upper_r[entry]    <= '0;
+        entry_in_range_r[entry] <= 1'b0;
+      end else if (arb_ctx) begin
+        entry_upper_r[entry]    <= '0;
+        entry_in_range_r[entry] <= BEAT_COUNT_W'(entry) < ctx_beats[arb_sel];
+      end else if (data_issue && head == ENTRY_W'(entry)) begin
+        entry_upper_r[entry]    <= entry_upper_r[entry] + 1'b1;
+        entry_in_range_r[entry] <= next_beat < act_beats;
+      end
+    end
+
+    always_comb begin
+      evt_data   = '0;
+      evt_poison = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        evt_hit[bank] = evt_window[bank] && evt_entry[bank] == ENTRY_W'(entry);
+        if (evt_hit[bank]) begin
+          evt_data   = evt_data | i_evt[bank].data;
+          evt_poison = evt_poison | i_evt[bank].poison;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        entry_state_r[entry] <= ENTRY_EMPTY;
+      end else if (arb_ctx) begin
+        entry_state_r[entry] <= ENTRY_EMPTY;
+      end else if (evt_write[entry]) begin
+        entry_state_r[entry] <= ENTRY_VALID;
+      end else if (rsp_write[entry]) begin
+        entry_state_r[entry] <= rsp.final_beat ? ENTRY_VALID : ENTRY_EMPTY;
+      end else if (data_issue && head == ENTRY_W'(entry)) begin
+        entry_state_r[entry] <= ENTRY_EMPTY;
+      end else if (rd_take && data_pick[entry]) begin
+        entry_state_r[entry] <= ENTRY_REQUESTED;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (evt_write[entry]) begin
+        entry_data_r[entry]   <= evt_data;
+        entry_poison_r[entry] <= evt_poison;
+      end else if (rsp_write[entry]) begin
+        entry_data_r[entry]   <= rsp.data;
+        entry_poison_r[entry] <= rsp.poison;
+      end
+    end
+  end
+
+  // ============================================================================
+  // S1: beat select
+  // ============================================================================
+
+  wire_hdr_t                     pkt_hdr_r;
+  logic      [EGRESS_USER_W-1:0] pkt_tuser_r;
+  logic      [  AXIS_KEEP_W-1:0] pkt_keep_r;
+  logic      [  AXIS_KEEP_W-1:0] act_keep;
+  logic      [   KEEP_IDX_W-1:0] act_last_byte;
+
+  // Last byte of the packet within its last beat, (32 + 4n - 1) mod 128
+  assign act_last_byte = KEEP_IDX_W'({act_req.elem_count, 2'b00} + (HDR_BYTES - 1));
+
+  assign act_keep[0]   = 1'b1;
+  for (genvar byte_index = 1; byte_index < AXIS_KEEP_W; byte_index++) begin : g_keep
+    assign act_keep[byte_index] = KEEP_IDX_W'(byte_index) <= act_last_byte;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_valid_r <= 1'b0;
+    else s1_valid_r <= data_issue || flush_issue || ctrl_issue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_issue || flush_issue || ctrl_issue) begin
+      s1_last_r   <= last_issue || ctrl_issue;
+      s1_poison_r <= data_issue && entry_poison_r[head];
+      if (ctrl_issue) s1_token_r <= TOKEN_CTRL;
+      else if (flush_issue) s1_token_r <= TOKEN_FLUSH;
+      else if (next_r == '0) s1_token_r <= TOKEN_FIRST;
+      else s1_token_r <= TOKEN_MID;
+    end
+    if (data_issue) s1_data_r <= entry_data_r[head];
+
+    if (ctrl_issue) begin
+      pkt_hdr_r   <= i_ctrl.hdr;
+      pkt_tuser_r <= i_ctrl.tuser;
+    end else if (data_issue && next_r == '0) begin
+      pkt_hdr_r   <= act_hdr;
+      pkt_tuser_r <= tuser_of(act_req.multicast, act_req.dest);
+      pkt_keep_r  <= act_keep;
+    end
+  end
+
+  // ============================================================================
+  // Realignment
+  // ============================================================================
+
+  // A narrowing unit for the 16-bit and 8-bit types drops in between S1 and
+  // this stage, with OUT_DEPTH grown by its latency.
+  lanes_t                                  lane_data;
+  logic      [CARRY_LANES-1:0][LANE_W-1:0] carry_r;
+  logic                                    discard_r;
+  logic                                    discard;
+  out_beat_t                               out_beat;
+
+  assign lane_data = s1_data_r;
+  assign discard   = s1_poison_r || (s1_token_r != TOKEN_FIRST && discard_r);
+
+  always_comb begin
+    out_beat       = '0;
+    out_beat.tlast = s1_last_r;
+    out_beat.tkeep = s1_last_r ? pkt_keep_r : '1;
+    out_beat.tuser = pkt_tuser_r;
+    unique case (s1_token_r)
+      TOKEN_FIRST: out_beat.tdata = {lane_data[HEAD_LANES-1:0], pkt_hdr_r};
+      TOKEN_MID:   out_beat.tdata = {lane_data[HEAD_LANES-1:0], carry_r};
+      TOKEN_FLUSH: out_beat.tdata = {(HEAD_LANES * LANE_W)'(0), carry_r};
+      default: begin
+        out_beat.tdata = {(AXIS_DATA_W - HDR_W)'(0), pkt_hdr_r};
+        out_beat.tkeep = {(AXIS_KEEP_W - HDR_BYTES)'(0), {HDR_BYTES{1'b1}}};
+      end
+    endcase
+    if (s1_last_r && s1_token_r != TOKEN_CTRL) out_beat.tuser[TUSER_DISCARD_BIT] = discard;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && (s1_token_r == TOKEN_FIRST || s1_token_r == TOKEN_MID)) begin
+      carry_r <= lane_data[LANES-1:HEAD_LANES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) discard_r <= 1'b0;
+    else if (s1_valid_r) discard_r <= discard;
+  end
+
+  // ============================================================================
+  // Output queue
+  // ============================================================================
+
+  logic      out_ready;
+  out_beat_t out_head;
+
+  inr_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .T    (out_beat_t)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s1_valid_r),
+      .o_ready(out_ready),
+      .i_data (out_beat),
+      .o_valid(o_tvalid),
+      .i_ready(i_tready),
+      .o_data (out_head),
+      .o_count(out_count)
+  );
+
+  assign o_tdata = out_head.tdata;
+  assign o_tkeep = out_head.tkeep;
+  assign o_tlast = out_head.tlast;
+  assign o_tuser = out_head.tuser;
+
+  // ============================================================================
+  // Assertions
+  // ============================================================================
+
+`ifndef SYNTHESIS
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> out_ready);
+
+  a_rd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid && !i_rd_grant |=> o_rd_valid && $stable(
+      o_rd
+  ));
+
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_hit));
+
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {data_issue, flush_issue, ctrl_issue}
+  ));
+
+  a_window_events_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      evt_window
+  ) == $countones(
+      evt_write
+  ));
+
+  a_tvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && !i_tready |=> o_tvalid && $stable(
+      out_head
+  ));
+
+  a_active_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> ctx_state[active_sel_r] == CTX_ACTIVE);
+
+  a_ctrl_grant_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_grant |-> o_ctrl_want);
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_valid);
+
+  a_ctrl_one_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_issue |-> !active_r);
+`endif
+
+endmodule
