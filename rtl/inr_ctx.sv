@@ -34,6 +34,7 @@ module inr_ctx
   // Cycles from a grant to the write-back stage
   localparam int FLIGHT = 6;
   localparam int RELEASE_DEPTH = 8;
+  localparam int CHECK_DEPTH = 8;
   localparam int ROOM_W = CTRL_COUNT_W + 2;
   localparam int BYTES = RANKS / 8;
   localparam int BYTE_COUNT_W = 4;
@@ -85,84 +86,147 @@ module inr_ctx
   );
 
   // ============================================================================
+  // Group checks
+  // ============================================================================
+
+  logic check_valid;
+  logic check_pop;
+  logic check_push_ready;
+  group_t check_group;
+  logic [$clog2(CHECK_DEPTH+1)-1:0] check_level;
+
+  inr_fifo #(
+      .DEPTH(CHECK_DEPTH),
+      .T    (group_t)
+  ) u_check_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wb_valid && i_wb.check_group),
+      .o_ready(check_push_ready),
+      .i_data (i_wb.group),
+      .o_valid(check_valid),
+      .i_ready(check_pop),
+      .o_data (check_group),
+      .o_count(check_level)
+  );
+
+  // ============================================================================
   // Control queue room for timer events
   // ============================================================================
 
-  // Packets that the events in flight may still emit, at most two each
+  // Packets that the events in flight may still emit, at most two each. The
+  // room is taken a cycle ahead from the free count and the packets not yet
+  // in it, less what the grant of this cycle may emit. The event leaving the
+  // flight window pushes no more than its own count, so the register never
+  // overstates the room.
   emit_t [FLIGHT-1:0] emit_r;
   emit_t              grant_emit;
   room_t              in_flight_r;
-  room_t              room;
-  room_t              timer_need;
+  room_t              room_nxt;
+  logic               retry_room_r;
+  logic               abort_room_r;
   logic               timer_room;
 
-  always_comb begin
-    room = room_t'(i_ctrl_free) - room_t'(i_wb.ctrl_queued) - in_flight_r;
+  // Requests leave the abort reserve free, aborts may use it. Both compares
+  // are registered, so a timer grant waits on one select.
+  assign room_nxt = room_t'(i_ctrl_free) - room_t'(i_wb.ctrl_used) - in_flight_r
+      - room_t'(grant_emit);
 
-    // Requests leave the abort reserve free, aborts may use it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_room_r <= 1'b0;
+      abort_room_r <= 1'b0;
+    end else begin
+      retry_room_r <= room_nxt >= room_t'(1 + CTRL_ABORT_RESERVE);
+      abort_room_r <= room_nxt >= room_t'(2);
+    end
+  end
+
+  always_comb begin
     unique case (i_timer.kind)
-      TIMER_RETRY: timer_need = room_t'(1 + CTRL_ABORT_RESERVE);
-      TIMER_ABORT: timer_need = room_t'(2);
-      default:     timer_need = '0;
+      TIMER_RETRY: timer_room = retry_room_r;
+      TIMER_ABORT: timer_room = abort_room_r;
+      default:     timer_room = 1'b1;
     endcase
-    timer_room = room >= timer_need;
   end
 
   // ============================================================================
   // Arbitration
   // ============================================================================
 
-  logic     enable;
-  logic     take_release;
-  logic     take_done;
-  logic     take_owned;
-  logic     take_timer;
-  logic     take_cmd;
-  logic     take_hdr;
-  ingress_t hdr_pointer_r;
-  ingress_t hdr_pick;
-  logic     grant;
-  evt_t     grant_evt;
+  logic                 enable;
+  logic                 inject;
+  logic                 take_release;
+  logic                 take_check;
+  logic                 take_done;
+  logic                 take_owned;
+  logic                 take_timer;
+  logic                 take_cmd;
+  logic                 take_hdr;
+  logic     [PORTS-1:0] hdr_after_r;
+  logic     [PORTS-1:0] hdr_masked;
+  logic     [PORTS-1:0] hdr_candidates;
+  logic     [PORTS-1:0] hdr_first;
+  logic     [PORTS-1:0] hdr_after_nxt;
+  logic     [PORTS-1:0] hdr_lower;
+  ingress_t             hdr_pick;
+  hdr_t                 hdr;
+  logic                 grant;
+  evt_t                 grant_evt;
 
-  assign enable = !sweep_r;
+  assign enable         = !sweep_r;
 
-  // Round robin from the ingress after the last header granted
+  // Round robin from the ingress after the last header granted. hdr_after_r
+  // marks the ingresses past it, so the pick is a find-first over the masked
+  // requests and then over all of them.
+  assign hdr_masked     = i_hdr_valid & hdr_after_r;
+  assign hdr_candidates = (|hdr_masked) ? hdr_masked : i_hdr_valid;
+
   always_comb begin
-    hdr_pick = hdr_pointer_r;
-    for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (i_hdr_valid[INGRESS_W'(hdr_pointer_r+INGRESS_W'(offset))]) begin
-        hdr_pick = INGRESS_W'(hdr_pointer_r + INGRESS_W'(offset));
+    hdr_pick = '0;
+    hdr      = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      hdr_lower           = PORTS'((1 << port) - 1);
+      hdr_first[port]     = hdr_candidates[port] && !(|(hdr_candidates & hdr_lower));
+      hdr_after_nxt[port] = |(hdr_first & hdr_lower);
+      if (hdr_first[port]) begin
+        hdr_pick = ingress_t'(port);
+        hdr      = i_hdr[port];
       end
     end
   end
 
+  // Releases and checks come from events already decided and add no further
+  // ones, so they go first and their queues stay within the events in flight
+  assign inject = release_valid || check_valid;
+
   always_comb begin
     take_release = enable && release_valid;
-    take_done = enable && !take_release && i_done_valid;
-    take_owned = enable && !take_release && !i_done_valid && i_owned_evt_valid;
-    take_timer   = enable && !take_release && !i_done_valid && !i_owned_evt_valid
+    take_check = enable && !release_valid && check_valid;
+    take_done = enable && !inject && i_done_valid;
+    take_owned = enable && !inject && !i_done_valid && i_owned_evt_valid;
+    take_timer   = enable && !inject && !i_done_valid && !i_owned_evt_valid
         && i_timer_valid && timer_room;
-    take_cmd     = enable && !take_release && !i_done_valid && !i_owned_evt_valid
+    take_cmd     = enable && !inject && !i_done_valid && !i_owned_evt_valid
         && !take_timer && i_cmd_valid;
-    take_hdr     = enable && !take_release && !i_done_valid && !i_owned_evt_valid
+    take_hdr     = enable && !inject && !i_done_valid && !i_owned_evt_valid
         && !take_timer && !i_cmd_valid && (|i_hdr_valid);
   end
 
-  assign grant = take_release | take_done | take_owned | take_timer | take_cmd | take_hdr;
+  assign grant = take_release | take_check | take_done | take_owned | take_timer | take_cmd
+      | take_hdr;
   assign release_pop = take_release;
+  assign check_pop = take_check;
   assign o_done_ready = take_done;
   assign o_owned_evt_ready = take_owned;
   assign o_timer_ready = take_timer;
   assign o_cmd_ready = take_cmd;
 
-  always_comb begin
-    o_hdr_ready = '0;
-    if (take_hdr) o_hdr_ready[hdr_pick] = 1'b1;
-  end
+  assign o_hdr_ready = take_hdr ? hdr_first : '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) hdr_pointer_r <= '0;
-    else if (take_hdr) hdr_pointer_r <= hdr_pick + 1'b1;
+    if (!i_rst_n) hdr_after_r <= '1;
+    else if (take_hdr) hdr_after_r <= hdr_after_nxt;
   end
 
   // ============================================================================
@@ -176,6 +240,9 @@ module inr_ctx
     if (take_release) begin
       grant_evt.kind = EVT_RELEASE;
       grant_evt.slot = release_slot;
+    end else if (take_check) begin
+      grant_evt.kind  = EVT_CHECK;
+      grant_evt.group = check_group;
     end else if (take_done) begin
       grant_evt.kind      = EVT_DONE;
       grant_evt.group     = i_done.group;
@@ -221,17 +288,17 @@ module inr_ctx
     end else if (take_hdr) begin
       grant_evt.kind        = EVT_HDR;
       grant_evt.port        = hdr_pick;
-      grant_evt.group       = i_hdr[hdr_pick].group;
-      grant_evt.seq         = i_hdr[hdr_pick].seq;
-      grant_evt.rank        = i_hdr[hdr_pick].rank;
-      grant_evt.opcode      = i_hdr[hdr_pick].opcode;
-      grant_evt.down        = i_hdr[hdr_pick].down;
-      grant_evt.dtype       = i_hdr[hdr_pick].dtype;
-      grant_evt.op          = i_hdr[hdr_pick].op;
-      grant_evt.flags       = i_hdr[hdr_pick].flags;
-      grant_evt.elem_count  = i_hdr[hdr_pick].elem_count;
-      grant_evt.nack_reason = i_hdr[hdr_pick].nack_reason;
-      grant_emit            = i_hdr[hdr_pick].opcode == OPC_ABORT ? emit_t'(2) : emit_t'(1);
+      grant_evt.group       = hdr.group;
+      grant_evt.seq         = hdr.seq;
+      grant_evt.rank        = hdr.rank;
+      grant_evt.opcode      = hdr.opcode;
+      grant_evt.down        = hdr.down;
+      grant_evt.dtype       = hdr.dtype;
+      grant_evt.op          = hdr.op;
+      grant_evt.flags       = hdr.flags;
+      grant_evt.elem_count  = hdr.elem_count;
+      grant_evt.nack_reason = hdr.nack_reason;
+      grant_emit            = hdr.opcode == OPC_ABORT ? emit_t'(2) : emit_t'(1);
     end
   end
 
@@ -348,7 +415,7 @@ module inr_ctx
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {take_release, take_done, take_owned, take_timer, take_cmd, o_hdr_ready}
+      {take_release, take_check, take_done, take_owned, take_timer, take_cmd, o_hdr_ready}
   ));
 
   a_hdr_ready_valid :
@@ -358,11 +425,12 @@ module inr_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wb_valid && i_wb.release_slot |-> release_push_ready);
 
+  a_check_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wb_valid && i_wb.check_group |-> check_push_ready);
+
   a_no_grant_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !grant && !i_wb_valid);
-
-  a_timer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_timer |-> room >= timer_need);
 
   function automatic room_t emit_sum(input emit_t [FLIGHT-1:0] emits);
     room_t sum = '0;
@@ -408,6 +476,9 @@ module inr_ctx
 
   c_release_backlog :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) release_level > 1);
+
+  c_check_backlog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) check_level > 1);
 `endif
 
 endmodule

@@ -38,8 +38,11 @@ package inr_pipe_pkg;
     ENTRY_RELEASED = 3'd5
   } entry_state_e;
 
+  // below is set when a child's contribution or a child's ABORT opens the
+  // entry, and it is clear in every IDLE entry
   typedef struct packed {
     entry_state_e state;
+    logic         below;
     slot_t        slot;
   } window_entry_t;
 
@@ -91,7 +94,8 @@ package inr_pipe_pkg;
     EVT_SLOT    = 3'd2,
     EVT_TIMER   = 3'd3,
     EVT_CMD     = 3'd4,
-    EVT_HDR     = 3'd5
+    EVT_HDR     = 3'd5,
+    EVT_CHECK   = 3'd6
   } evt_kind_e;
 
   // One event of any source. Header, send-done, slot-event, timer and command
@@ -144,15 +148,17 @@ package inr_pipe_pkg;
     slot_gen_t [CANDIDATES-1:0] cand;
   } pipe_slot_t;
 
-  // Track stage write-back into the context table, release requests and the
-  // control queue level. ctrl_queued is valid in every cycle.
+  // Track stage write-back into the context table, release and group-check
+  // requests, and the control packets that the egress free count does not
+  // show yet. ctrl_used is valid in every cycle.
   typedef struct packed {
     logic        ctx_write;
     group_t      group;
     ctx_entry_t  ctx;
     logic        release_slot;
     slot_t       slot;
-    ctrl_count_t ctrl_queued;
+    logic        check_group;
+    ctrl_count_t ctrl_used;
   } ctx_wb_t;
 
   // Track stage requests to the slot unit. An allocation pops the head of
@@ -179,18 +185,28 @@ package inr_pipe_pkg;
     logic op_ok;
   } cfg_check_t;
 
+  // Position of a sequence number against one window base
+  typedef struct packed {
+    logic       in_window;
+    logic       dist_window;
+    logic       dist_older;
+    logic       dist_far;
+    logic [3:0] dist_low;
+  } window_pos_t;
+
   // Decision stage input. ctx holds every write but that of the event one
   // stage ahead, and the window fields are taken against it. same_group and
-  // same_index compare with the event one stage ahead.
+  // same_index compare with the event one stage ahead. last_child is the
+  // child count less one, of the context and of a create one stage ahead.
   typedef struct packed {
     evt_t                      evt;
     ctx_entry_t                ctx;
     logic                      same_group;
     logic                      same_index;
     logic                      in_window;
-    logic [WINDOW_W-1:0]       position;
     window_entry_t             entry;
-    window_entry_t             entry4;
+    entry_state_e              state4;
+    slot_t                     slot4;
     logic [1:0]                cand_valid;
     slot_gen_t [1:0]           cand;
     slot_t                     track_slot;
@@ -200,6 +216,10 @@ package inr_pipe_pkg;
     logic                      dist_older;
     logic                      dist_far;
     logic [3:0]                dist_low;
+    logic                      base_idle;
+    logic                      any_below;
+    child_count_t              last_child;
+    child_count_t              last_child_create;
     cfg_check_t                check;
     cfg_check_t                check_create;
   } decide_in_t;
@@ -229,6 +249,7 @@ package inr_pipe_pkg;
     seq_t                alloc_seq;
     logic                release_valid;
     slot_t               release_slot;
+    logic                check_valid;
     logic                free_valid;
     slot_gen_t           free_slot;
     logic                dec_valid;

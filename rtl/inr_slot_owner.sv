@@ -27,9 +27,6 @@ module inr_slot_owner
 
   localparam int POISON_DEPTH = 4;
   localparam int SOURCES = PORTS + BANKS;
-  localparam int SOURCE_W = $clog2(SOURCES);
-
-  typedef logic [SOURCE_W-1:0] source_t;
 
   typedef struct packed {
     group_t group;
@@ -79,8 +76,13 @@ module inr_slot_owner
   logic      [SOURCES-1:0] request;
   slot_evt_t [SOURCES-1:0] source_evt;
   logic      [SOURCES-1:0] grant;
-  source_t                 pointer_r;
-  source_t                 granted;
+  logic      [SOURCES-1:0] after_r;
+  logic      [SOURCES-1:0] masked;
+  logic      [SOURCES-1:0] candidates;
+  logic      [SOURCES-1:0] first;
+  logic      [SOURCES-1:0] after_nxt;
+  logic      [SOURCES-1:0] lower;
+  slot_evt_t               picked;
   logic                    issue;
   logic                    lookup_valid_r;
   slot_evt_t               lookup_evt_r;
@@ -89,33 +91,40 @@ module inr_slot_owner
   assign request    = {poison_head_valid, i_trunc_valid} & {SOURCES{i_enable}};
   assign source_evt = {poison_head, i_trunc};
 
-  // Round robin from the source after the last grant
+  // Round robin from the source after the last grant. after_r marks the
+  // sources past it, so the pick is a find-first over the masked requests
+  // and then over all of them.
+  assign masked     = request & after_r;
+  assign candidates = (|masked) ? masked : request;
+
   always_comb begin
-    grant   = '0;
-    granted = pointer_r;
-    for (int offset = SOURCES - 1; offset >= 0; offset--) begin
-      if (request[SOURCE_W'(pointer_r+SOURCE_W'(offset))]) begin
-        granted = SOURCE_W'(pointer_r + SOURCE_W'(offset));
-      end
+    for (int source = 0; source < SOURCES; source++) begin
+      lower             = SOURCES'((1 << source) - 1);
+      first[source]     = candidates[source] && !(|(candidates & lower));
+      after_nxt[source] = |(first & lower);
     end
-    if (issue) grant[granted] = 1'b1;
+    picked = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (first[source]) picked = picked | source_evt[source];
+    end
   end
 
   assign move          = lookup_valid_r && (!o_evt_valid || i_evt_ready);
   assign issue         = (|request) && (!lookup_valid_r || move);
+  assign grant         = issue ? first : '0;
   assign o_trunc_ready = grant[PORTS-1:0];
   assign poison_pop    = grant[SOURCES-1:PORTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pointer_r      <= '0;
+      after_r        <= '1;
       lookup_valid_r <= 1'b0;
     end else begin
-      if (issue) pointer_r <= granted + 1'b1;
+      if (issue) after_r <= after_nxt;
       if (issue) lookup_valid_r <= 1'b1;
       else if (move) lookup_valid_r <= 1'b0;
     end
-    if (issue) lookup_evt_r <= source_evt[granted];
+    if (issue) lookup_evt_r <= picked;
   end
 
   // ============================================================================
@@ -131,7 +140,7 @@ module inr_slot_owner
   ) u_owner_ram (
       .i_clk    (i_clk),
       .i_rd_en  (issue),
-      .i_rd_addr(source_evt[granted].slot),
+      .i_rd_addr(picked.slot),
       .o_rd_data(owner_rdata),
       .i_wr_en  (i_sweep || i_alloc),
       .i_wr_addr(i_sweep ? i_sweep_slot : i_alloc_slot),

@@ -60,65 +60,105 @@ module inr_track
 
   // last_r holds the write-back stage, the result of the event decided in
   // the previous cycle. prev_* hold the write-back stage of the cycle before.
-  decide_t                     last_r;
-  logic                        prev_ctx_write_r;
-  group_t                      prev_group_r;
-  ctx_entry_t                  prev_ctx_r;
-  logic                        prev_track_write_r;
-  slot_t                       prev_track_slot_r;
-  track_entry_t                prev_track_r;
-  logic                        decide_valid_r;
-  decide_in_t                  decide_in_r;
-  quota_t                      unreserved_r;
+  decide_t                           last_r;
+  logic                              prev_ctx_write_r;
+  group_t                            prev_group_r;
+  ctx_entry_t                        prev_ctx_r;
+  logic                              prev_track_write_r;
+  slot_t                             prev_track_slot_r;
+  track_entry_t                      prev_track_r;
+  logic                              decide_valid_r;
+  decide_in_t                        decide_in_r;
+  quota_t                            unreserved_r;
 
   // ============================================================================
   // P4 context merge and track read
   // ============================================================================
 
-  evt_t                        evt;
-  ctx_entry_t                  merged;
-  decide_in_t                  decide_in;
-  seq_t                        distance;
-  slot_t                       track_slot;
-  logic                        shift;
-  logic         [WINDOW_W-1:0] index_low;
-  logic         [WINDOW_W-1:0] base_low;
+  evt_t                              evt;
+  logic                              from_last;
+  logic                              from_prev;
+  ctx_entry_t                        merged;
+  decide_in_t                        decide_in;
+  slot_t                             track_slot;
+  logic                              shift;
+  logic         [      WINDOW_W-1:0] index_low;
+  logic         [      WINDOW_W-1:0] base_low;
+  logic         [SEQ_W-WINDOW_W-1:0] seq_hi_less;
+  window_pos_t                       ram_pos;
+  window_pos_t                       prev_pos;
+  window_pos_t                       last_pos;
+  window_pos_t                       pos;
 
-  assign evt = i_pipe.evt;
+  // Serial-number distance and window test against one base
+  function automatic window_pos_t window_pos(input seq_t seq, input seq_t base,
+                                             input logic [SEQ_W-WINDOW_W-1:0] hi_less);
+    window_pos_t result;
+    seq_t        distance;
+    distance           = seq - base;
+    result.dist_window = distance < seq_t'(WINDOW);
+    result.dist_older  = distance[SEQ_W-1];
+    result.dist_far    = distance[SEQ_W-1:4] == {1'b1, (SEQ_W - 5)'(0)};
+    result.dist_low    = distance[3:0];
+    if (seq[WINDOW_W-1:0] >= base[WINDOW_W-1:0]) begin
+      result.in_window = seq[SEQ_W-1:WINDOW_W] == base[SEQ_W-1:WINDOW_W];
+    end else begin
+      result.in_window = hi_less == base[SEQ_W-1:WINDOW_W];
+    end
+    return result;
+  endfunction
+
+  assign evt         = i_pipe.evt;
+  assign index_low   = evt.seq[WINDOW_W-1:0];
+  assign seq_hi_less = evt.seq[SEQ_W-1:WINDOW_W] - 1'b1;
+
+  // The window is placed against each source in parallel, so the wide
+  // selects do not sit ahead of the subtraction
+  assign from_last   = last_r.valid && last_r.ctx_write && last_r.group == evt.group;
+  assign from_prev   = prev_ctx_write_r && prev_group_r == evt.group;
+  assign ram_pos     = window_pos(evt.seq, i_pipe.ctx.base, seq_hi_less);
+  assign prev_pos    = window_pos(evt.seq, prev_ctx_r.base, seq_hi_less);
+  assign last_pos    = window_pos(evt.seq, last_r.ctx.base, seq_hi_less);
 
   always_comb begin
     merged = i_pipe.ctx;
-    if (prev_ctx_write_r && prev_group_r == evt.group) merged = prev_ctx_r;
-    if (last_r.valid && last_r.ctx_write && last_r.group == evt.group) merged = last_r.ctx;
+    pos    = ram_pos;
+    if (from_prev) begin
+      merged = prev_ctx_r;
+      pos    = prev_pos;
+    end
+    if (from_last) begin
+      merged = last_r.ctx;
+      pos    = last_pos;
+    end
   end
 
-  assign track_slot = evt.kind == EVT_HDR ? merged.entries[evt.seq[WINDOW_W-1:0]].slot : evt.slot;
-  assign distance = evt.seq - merged.base;
+  assign track_slot = evt.kind == EVT_HDR ? merged.entries[index_low].slot : evt.slot;
   assign shift = last_r.valid && last_r.alloc;
 
   always_comb begin
-    decide_in             = '0;
-    decide_in.evt         = evt;
-    decide_in.ctx         = merged;
-    decide_in.track_slot  = track_slot;
-    decide_in.seq_hi_less = evt.seq[SEQ_W-1:WINDOW_W] - 1'b1;
-    decide_in.dist_window = distance < seq_t'(WINDOW);
-    decide_in.dist_older  = distance[SEQ_W-1];
-    decide_in.dist_far    = distance[SEQ_W-1:4] == {1'b1, (SEQ_W - 5)'(0)};
-    decide_in.dist_low    = distance[3:0];
+    decide_in                = '0;
+    decide_in.evt            = evt;
+    decide_in.ctx            = merged;
+    decide_in.track_slot     = track_slot;
+    decide_in.seq_hi_less    = seq_hi_less;
+    decide_in.in_window      = pos.in_window;
+    decide_in.dist_window    = pos.dist_window;
+    decide_in.dist_older     = pos.dist_older;
+    decide_in.dist_far       = pos.dist_far;
+    decide_in.dist_low       = pos.dist_low;
 
-    // Window position against the merged base
-    index_low             = evt.seq[WINDOW_W-1:0];
-    base_low              = merged.base[WINDOW_W-1:0];
-    if (index_low >= base_low) begin
-      decide_in.in_window = evt.seq[SEQ_W-1:WINDOW_W] == merged.base[SEQ_W-1:WINDOW_W];
-    end else begin
-      decide_in.in_window = decide_in.seq_hi_less == merged.base[SEQ_W-1:WINDOW_W];
-    end
-    decide_in.position = index_low - base_low;
+    base_low                 = merged.base[WINDOW_W-1:0];
     decide_in.base_high_next = merged.base[SEQ_W-1:WINDOW_W] + 1'b1;
-    decide_in.entry = merged.entries[index_low];
-    decide_in.entry4 = merged.entries[index_low^WINDOW_W'(WINDOW/2)];
+    decide_in.entry          = merged.entries[index_low];
+    decide_in.state4         = merged.entries[index_low^WINDOW_W'(WINDOW/2)].state;
+    decide_in.slot4          = merged.entries[index_low^WINDOW_W'(WINDOW/2)].slot;
+    decide_in.base_idle      = merged.entries[base_low].state == ENTRY_IDLE;
+    for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+      decide_in.any_below = decide_in.any_below || merged.entries[slot_index].below;
+    end
+    decide_in.last_child = merged.child_count - 1'b1;
+    decide_in.last_child_create = decide_in_r.evt.child_count - 1'b1;
 
     // Against the event now in the decision stage
     decide_in.same_group = decide_valid_r && decide_in_r.evt.kind != EVT_RELEASE
@@ -213,6 +253,7 @@ module inr_track
     last_r.alloc_seq     <= decided.alloc_seq;
     last_r.release_valid <= decided.release_valid;
     last_r.release_slot  <= decided.release_slot;
+    last_r.check_valid   <= decided.check_valid;
     last_r.free_valid    <= decided.free_valid;
     last_r.free_slot     <= decided.free_slot;
     last_r.dec_valid     <= decided.dec_valid;
@@ -242,7 +283,7 @@ module inr_track
 
   logic        ctrl_pushed;
   logic        ctrl_dropped;
-  ctrl_count_t ctrl_queued;
+  ctrl_count_t ctrl_used;
 
   inr_track_ctrl u_ctrl (
       .i_clk       (i_clk),
@@ -253,7 +294,7 @@ module inr_track
       .i_ctrl_free (i_ctrl_free),
       .o_pushed    (ctrl_pushed),
       .o_dropped   (ctrl_dropped),
-      .o_queued    (ctrl_queued),
+      .o_used      (ctrl_used),
       .o_ctrl_valid(o_ctrl_valid),
       .o_ctrl      (o_ctrl)
   );
@@ -267,7 +308,8 @@ module inr_track
     o_wb.ctx          = last_r.ctx;
     o_wb.release_slot = last_r.release_valid;
     o_wb.slot         = last_r.release_slot;
-    o_wb.ctrl_queued  = ctrl_queued;
+    o_wb.check_group  = last_r.check_valid;
+    o_wb.ctrl_used    = ctrl_used;
   end
 
   assign o_op_valid = last_r.valid && (last_r.alloc || last_r.free_valid);

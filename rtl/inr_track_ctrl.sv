@@ -14,7 +14,7 @@ module inr_track_ctrl
     input  logic        [$clog2(CTRL_QUEUE_DEPTH):0] i_ctrl_free,
     output logic                                     o_pushed,
     output logic                                     o_dropped,
-    output ctrl_count_t                              o_queued,
+    output ctrl_count_t                              o_used,
     output logic                                     o_ctrl_valid,
     output ctrl_pkt_t                                o_ctrl
 );
@@ -29,16 +29,21 @@ module inr_track_ctrl
   // Room
   // ============================================================================
 
-  // i_ctrl_free lags a packet sent to the egress by at most one cycle, and a
-  // packet still in this queue is counted here until it is sent
+  // The free count is registered here to keep the port off the queue's
+  // write enables. It then lags a packet sent to the egress by up to two
+  // cycles, so the packet sent in the last cycle is counted as well.
   ctrl_count_t queued_r;
+  ctrl_count_t free_r;
+  logic        sent_r;
+  ctrl_count_t used;
   room_t       room;
   logic        first_fits;
   logic        up_fits;
   ctrl_entry_t push_entry;
   debt_t       drops;
 
-  assign room = room_t'(i_ctrl_free) - room_t'(queued_r);
+  assign used = queued_r + ctrl_count_t'(sent_r);
+  assign room = room_t'(free_r) - room_t'(used);
 
   always_comb begin
     if (i_abort) begin
@@ -69,6 +74,16 @@ module inr_track_ctrl
   ctrl_entry_t                                  head;
   logic                                         up_half_r;
   logic        [$clog2(CTRL_QUEUE_DEPTH+1)-1:0] entries;
+  logic                                         push_r;
+  ctrl_entry_t                                  push_entry_r;
+
+  // The push is registered before the queue, so the room compare does not
+  // drive the write enables of every entry. The queue count covers it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) push_r <= 1'b0;
+    else push_r <= o_pushed;
+    push_entry_r <= push_entry;
+  end
 
   inr_fifo #(
       .DEPTH(CTRL_QUEUE_DEPTH),
@@ -76,9 +91,9 @@ module inr_track_ctrl
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(o_pushed),
+      .i_valid(push_r),
       .o_ready(push_ready),
-      .i_data (push_entry),
+      .i_data (push_entry_r),
       .o_valid(head_valid),
       .i_ready(pop),
       .o_data (head),
@@ -104,14 +119,18 @@ module inr_track_ctrl
     if (!i_rst_n) begin
       up_half_r <= 1'b0;
       queued_r  <= '0;
+      free_r    <= '0;
+      sent_r    <= 1'b0;
     end else begin
       if (head_valid && head.with_up) up_half_r <= !up_half_r;
       queued_r <= queued_r + ctrl_count_t'(o_pushed) + ctrl_count_t'(o_pushed && push_entry.with_up)
           - ctrl_count_t'(head_valid);
+      free_r <= ctrl_count_t'(i_ctrl_free);
+      sent_r <= head_valid;
     end
   end
 
-  assign o_queued = queued_r;
+  assign o_used = used;
 
   // ============================================================================
   // Drop counter pulses
@@ -135,11 +154,15 @@ module inr_track_ctrl
 
 `ifndef SYNTHESIS
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pushed |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_r |-> push_ready);
 
   a_egress_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       room_t'(i_ctrl_free) >= room_t'(queued_r) - room_t'(o_ctrl_valid));
+
+  a_room_conservative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_t'(free_r) - room_t'(used) <= room_t'(i_ctrl_free) - room_t'(queued_r));
 
   a_entries_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_count_t'(entries) <= queued_r);

@@ -24,6 +24,7 @@ module inr_track_decide
 );
 
   localparam logic [SEQ_W-1:0] CLOSED_MARKER = 16'd1;
+  localparam logic [SEQ_W-1:0] GROUP_MARKER = 16'd0;
 
   // ============================================================================
   // Helpers
@@ -39,6 +40,28 @@ module inr_track_decide
 
   function automatic rank_mask_t port_dest(input rank_t port);
     return rank_mask_t'(port);
+  endfunction
+
+  function automatic timer_arm_t group_arm(input group_t group, input seq_t marker);
+    timer_arm_t arm;
+    arm           = '0;
+    arm.kind      = TIMER_GROUP;
+    arm.per_group = 1'b1;
+    arm.group     = group;
+    arm.seq       = marker;
+    return arm;
+  endfunction
+
+  function automatic timer_arm_t retention_arm(input slot_t slot, input gen_t gen,
+                                               input group_t group, input seq_t seq);
+    timer_arm_t arm;
+    arm       = '0;
+    arm.kind  = TIMER_RETENTION;
+    arm.slot  = slot;
+    arm.gen   = gen;
+    arm.group = group;
+    arm.seq   = seq;
+    return arm;
   endfunction
 
   // ============================================================================
@@ -57,6 +80,7 @@ module inr_track_decide
   logic                        hit_last;
   logic                        hit_prev;
   track_entry_t                t;
+  child_count_t                last_child;
 
   // Comparisons against the last event were made a stage earlier, so only
   // the selects sit between its registered result and this decision
@@ -65,6 +89,7 @@ module inr_track_decide
   assign created_now = same_group && i_last.created;
   assign c = same_group ? i_last.ctx : i_in.ctx;
   assign check = created_now ? i_in.check_create : i_in.check;
+  assign last_child = created_now ? i_in.last_child_create : i_in.last_child;
   assign index = e.seq[WINDOW_W-1:0];
   assign index4 = index ^ WINDOW_W'(WINDOW / 2);
 
@@ -87,12 +112,19 @@ module inr_track_decide
 
   logic          [WINDOW_W-1:0] last_low;
   logic                         last_in_window;
+  logic                         last_base_idle;
+  logic                         last_any_below;
   logic          [         3:0] advance;
+  logic          [WINDOW_W-1:0] position;
   logic                         in_window;
   logic                         older;
   logic                         has_prev4;
+  logic                         past_base;
+  logic                         base_idle;
+  logic                         any_below;
   window_entry_t                entry;
-  window_entry_t                entry4;
+  entry_state_e                 state4;
+  slot_t                        slot4;
 
   assign last_low = i_last.ctx.base[WINDOW_W-1:0];
 
@@ -103,16 +135,28 @@ module inr_track_decide
     end else begin
       last_in_window = i_in.seq_hi_less == i_last.ctx.base[SEQ_W-1:WINDOW_W];
     end
+
+    last_base_idle = 1'b0;
+    last_any_below = 1'b0;
+    for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+      last_base_idle = last_base_idle || (last_low == WINDOW_W'(slot_index)
+          && i_last.ctx.entries[slot_index].state == ENTRY_IDLE);
+      last_any_below = last_any_below || i_last.ctx.entries[slot_index].below;
+    end
   end
 
   assign in_window = same_group ? last_in_window : i_in.in_window;
   assign entry     = same_group ? i_last.ctx.entries[index] : i_in.entry;
-  assign entry4    = same_group ? i_last.ctx.entries[index4] : i_in.entry4;
+  assign state4    = same_group ? i_last.ctx.entries[index4].state : i_in.state4;
+  assign slot4     = same_group ? i_last.ctx.entries[index4].slot : i_in.slot4;
+  assign base_idle = same_group ? last_base_idle : i_in.base_idle;
+  assign any_below = same_group ? last_any_below : i_in.any_below;
 
-  // The position of s - 4 is taken before the last event. If that event moved
-  // the base past s - 4, the entry it points at belongs to s + 4, which was
-  // past the window until then and so is still IDLE.
-  assign has_prev4 = in_window && i_in.position[WINDOW_W-1];
+  // Taken against the newest base, because the last event may have moved the
+  // base past s - 4, which puts s + 4 at that entry
+  assign position  = index - c.base[WINDOW_W-1:0];
+  assign has_prev4 = in_window && position[WINDOW_W-1];
+  assign past_base = in_window && position != '0;
 
   // The last event can have advanced the base by up to eight since the
   // distance was taken
@@ -126,6 +170,37 @@ module inr_track_decide
   end
 
   // ============================================================================
+  // Releases known ahead of the decision
+  // ============================================================================
+
+  // Timer releases need nothing from the decision, so the base advance can
+  // start from them early. The release of s - 4 at completion comes late and
+  // selects between two advances taken in parallel.
+  logic              exists;
+  logic              retention_hit;
+  logic              plain_group_timer;
+  logic [WINDOW-1:0] timer_released;
+  logic [WINDOW-1:0] released_keep;
+  logic              prev4_open;
+
+  assign exists = c.state != GROUP_FREE;
+  assign retention_hit = e.kind == EVT_TIMER && e.timer == TIMER_RETENTION && exists
+      && in_window && entry.state == ENTRY_RETAIN && entry.slot == e.slot && t.gen == e.gen;
+  assign plain_group_timer = e.kind == EVT_TIMER && e.timer == TIMER_GROUP && exists
+      && e.seq != CLOSED_MARKER;
+  assign prev4_open = has_prev4 && state4 inside {ENTRY_RETAIN, ENTRY_ABORTED, ENTRY_IDLE};
+
+  always_comb begin
+    for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+      timer_released[slot_index] = (retention_hit && index == WINDOW_W'(slot_index))
+          || (plain_group_timer && (c.entries[slot_index].state == ENTRY_ABORTED
+          || (base_idle && any_below && c.base[WINDOW_W-1:0] == WINDOW_W'(slot_index))));
+      released_keep[slot_index] = e.kind != EVT_CMD
+          && (c.entries[slot_index].state == ENTRY_RELEASED || timer_released[slot_index]);
+    end
+  end
+
+  // ============================================================================
   // Decision
   // ============================================================================
 
@@ -133,14 +208,13 @@ module inr_track_decide
   track_entry_t nt;
   quota_t       unreserved;
   decide_t      out;
-  logic         exists;
   logic         is_data;
   logic         count_ok;
   logic         candidate;
   logic         free_entry;
-  logic         free_prev4;
   logic         accept;
-  child_count_t arrived;
+  logic         complete;
+  logic         opened_below;
   rank_t        down_rank;
   logic         abort_now;
   logic         abort_up;
@@ -152,14 +226,12 @@ module inr_track_decide
     unreserved = i_unreserved;
     out = '0;
     free_entry = 1'b0;
-    free_prev4 = 1'b0;
     accept = 1'b0;
+    opened_below = 1'b0;
     abort_now = 1'b0;
     abort_up = 1'b0;
     abort_fault = FAULT_ABORT_RECEIVED;
-    arrived = t.arrived;
 
-    exists = c.state != GROUP_FREE;
     is_data = e.opcode inside {OPC_CONTRIBUTION, OPC_RESULT};
     count_ok = !(in_window && holds_slot(entry.state)) || e.elem_count == t.elem_count;
     candidate = i_last.valid && i_last.alloc;
@@ -256,6 +328,7 @@ module inr_track_decide
                       out.alloc_slot = i_in.cand[candidate];
                       nc.entries[index] = '{
                           state: ENTRY_COLLECT,
+                          below: 1'b1,
                           slot: i_in.cand[candidate].slot
                       };
                       nt = '0;
@@ -263,8 +336,8 @@ module inr_track_decide
                       nt.seq = e.seq;
                       nt.gen = i_in.cand[candidate].gen;
                       nt.elem_count = e.elem_count;
-                      arrived = '0;
                       accept = 1'b1;
+                      opened_below = 1'b1;
                     end else begin
                       out.ctrl_valid = 1'b1;
                       out.ctrl.pkt.opcode = OPC_NACK;
@@ -335,15 +408,7 @@ module inr_track_decide
                 nt.sends = t.sends + 1'b1;
                 out.track_write = 1'b1;
                 out.arm_valid = 1'b1;
-                out.arm = '{
-                    kind: TIMER_RETENTION,
-                    per_group: 1'b0,
-                    slot: slot,
-                    gen: t.gen,
-                    group: e.group,
-                    seq: e.seq,
-                    disarm: 1'b0
-                };
+                out.arm = retention_arm(slot, t.gen, e.group, e.seq);
               end else begin
                 out.count.unexpected = 1'b1;
               end
@@ -385,11 +450,14 @@ module inr_track_decide
               end
             end
 
+            // A child's ABORT opens an IDLE entry from below, the parent's
+            // does not
             OPC_ABORT: begin
               if (in_window && entry.state inside {ENTRY_IDLE, ENTRY_COLLECT, ENTRY_UPWAIT}) begin
                 abort_now = 1'b1;
                 abort_up = !e.down;
                 abort_fault = FAULT_ABORT_RECEIVED;
+                opened_below = !e.down && entry.state == ENTRY_IDLE;
               end else begin
                 out.count.unexpected = 1'b1;
               end
@@ -403,6 +471,10 @@ module inr_track_decide
       // ------------------------------------------------------------------------
       // Send-done
       // ------------------------------------------------------------------------
+
+      // Every send-done returns its reference to the slot. It changes the
+      // operation only while the entry still holds it in the phase that
+      // started the send.
       EVT_DONE: begin
         out.track_write = 1'b1;
         nt.sends = t.sends - 1'b1;
@@ -454,26 +526,29 @@ module inr_track_decide
       // ------------------------------------------------------------------------
       // Timers
       // ------------------------------------------------------------------------
+
+      // The group deadline releases every ABORTED entry, and an IDLE base
+      // entry once an entry past it was opened from below
       EVT_TIMER: begin
-        if (e.timer == TIMER_RETENTION) begin
-          if (exists && in_window && entry.state == ENTRY_RETAIN && entry.slot == e.slot
-              && t.gen == e.gen) begin
-            nc.entries[index].state = ENTRY_RELEASED;
-            free_entry = 1'b1;
+        if (retention_hit) free_entry = 1'b1;
+        if (e.timer == TIMER_GROUP && exists && e.seq == CLOSED_MARKER) begin
+          if (c.state == GROUP_CLOSING && c.closed) begin
+            nc.state   = GROUP_FREE;
+            unreserved = unreserved + c.quota;
           end
-        end else if (e.timer == TIMER_GROUP && exists) begin
-          if (e.seq == CLOSED_MARKER) begin
-            if (c.state == GROUP_CLOSING && c.closed) begin
-              nc.state   = GROUP_FREE;
-              unreserved = unreserved + c.quota;
-            end
-          end else begin
-            for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
-              if (c.entries[slot_index].state == ENTRY_ABORTED) begin
-                nc.entries[slot_index].state = ENTRY_RELEASED;
-              end
-            end
-          end
+        end
+        for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+          if (timer_released[slot_index]) nc.entries[slot_index].state = ENTRY_RELEASED;
+        end
+      end
+
+      // ------------------------------------------------------------------------
+      // Group check after a deadline that could not be armed at once
+      // ------------------------------------------------------------------------
+      EVT_CHECK: begin
+        if (exists && !c.closed && base_idle && any_below) begin
+          out.arm_valid = 1'b1;
+          out.arm = group_arm(e.group, GROUP_MARKER);
         end
       end
 
@@ -548,6 +623,10 @@ module inr_track_decide
     // --------------------------------------------------------------------------
     // Accepted contribution and completion
     // --------------------------------------------------------------------------
+
+    // The child count less one is compared, so no increment sits ahead of it
+    complete = accept && (out.alloc ? last_child == '0 : t.arrived == last_child);
+
     if (accept) begin
       out.dec = '{
           action: DEC_MERGE,
@@ -556,47 +635,33 @@ module inr_track_decide
           child_count: c.child_count
       };
       nt.bitmap[e.rank] = 1'b1;
-      nt.arrived = arrived + 1'b1;
+      nt.arrived = nt.arrived + 1'b1;
       out.track_write = 1'b1;
       out.track_slot = nc.entries[index].slot;
+    end
 
-      if (arrived + 1'b1 == c.child_count) begin
-        nt.data_complete = 1'b0;
-        nt.sends = nt.sends + 1'b1;
-        out.send_valid = 1'b1;
-        out.send.slot = nc.entries[index].slot;
-        out.send.gen = nt.gen;
-        out.send.elem_count = nt.elem_count;
-        if (c.root) begin
-          nc.entries[index].state = ENTRY_RETAIN;
-          out.send.kind = SEND_ROOT_MCAST;
-          out.send.dtype = c.dtype;
-          out.send.rank = '0;
-          out.send.multicast = 1'b1;
-          out.send.dest = c.children;
-          out.arm_valid = 1'b1;
-          out.arm = '{
-              kind: TIMER_RETENTION,
-              per_group: 1'b0,
-              slot: nc.entries[index].slot,
-              gen: nt.gen,
-              group: e.group,
-              seq: e.seq,
-              disarm: 1'b0
-          };
-        end else begin
-          nc.entries[index].state = ENTRY_UPWAIT;
-          out.send.kind = SEND_UP_PARTIAL;
-          out.send.dtype = accumulation_type(c.dtype);
-          out.send.rank = c.up_rank;
-          out.send.dest = port_dest(c.parent_port);
-        end
-
-        // Every child has now proven receipt of the result of s - 4
-        if (has_prev4 && entry4.state inside {ENTRY_RETAIN, ENTRY_ABORTED}) begin
-          nc.entries[index4].state = ENTRY_RELEASED;
-          free_prev4 = entry4.state == ENTRY_RETAIN;
-        end
+    if (complete) begin
+      nt.data_complete = 1'b0;
+      nt.sends = nt.sends + 1'b1;
+      out.send_valid = 1'b1;
+      out.send.slot = nc.entries[index].slot;
+      out.send.gen = nt.gen;
+      out.send.elem_count = nt.elem_count;
+      if (c.root) begin
+        nc.entries[index].state = ENTRY_RETAIN;
+        out.send.kind = SEND_ROOT_MCAST;
+        out.send.dtype = c.dtype;
+        out.send.rank = '0;
+        out.send.multicast = 1'b1;
+        out.send.dest = c.children;
+        out.arm_valid = 1'b1;
+        out.arm = retention_arm(nc.entries[index].slot, nt.gen, e.group, e.seq);
+      end else begin
+        nc.entries[index].state = ENTRY_UPWAIT;
+        out.send.kind = SEND_UP_PARTIAL;
+        out.send.dtype = accumulation_type(c.dtype);
+        out.send.rank = c.up_rank;
+        out.send.dest = port_dest(c.parent_port);
       end
     end
 
@@ -606,6 +671,7 @@ module inr_track_decide
     if (abort_now) begin
       free_entry = holds_slot(entry.state);
       nc.entries[index].state = ENTRY_ABORTED;
+      nc.entries[index].below = entry.below || opened_below;
       out.ctrl_valid = 1'b1;
       out.ctrl_abort = 1'b1;
       out.ctrl.pkt.opcode = OPC_ABORT;
@@ -618,38 +684,24 @@ module inr_track_decide
       out.fault.kind = abort_fault;
       out.fault.slot = holds_slot(entry.state) ? entry.slot : '0;
       out.arm_valid = 1'b1;
-      out.arm = '{
-          kind: TIMER_GROUP,
-          per_group: 1'b1,
-          slot: '0,
-          gen: '0,
-          group: e.group,
-          seq: '0,
-          disarm: 1'b0
-      };
+      out.arm = group_arm(e.group, GROUP_MARKER);
       out.count.aborted = 1'b1;
     end
 
     // --------------------------------------------------------------------------
-    // Quota accounting, allocation before release
+    // Group deadline for an IDLE base entry
     // --------------------------------------------------------------------------
-    if (out.alloc) begin
-      if (nc.own_left != '0) begin
-        nc.own_left = nc.own_left - 1'b1;
-      end else begin
-        nc.shared_held = nc.shared_held + 1'b1;
-        unreserved = unreserved - 1'b1;
-      end
-    end
 
-    if (free_entry || free_prev4) begin
-      out.release_valid = 1'b1;
-      out.release_slot  = free_entry ? entry.slot : entry4.slot;
-      if (nc.shared_held != '0) begin
-        nc.shared_held = nc.shared_held - 1'b1;
-        unreserved = unreserved + 1'b1;
+    // An entry past an IDLE base opened from below arms the group deadline.
+    // An abort arms it anyway. A root completion arms its retention deadline
+    // in the same cycle, so the group deadline then follows from a check
+    // event.
+    if (opened_below && past_base && base_idle && !abort_now) begin
+      if (out.arm_valid) begin
+        out.check_valid = 1'b1;
       end else begin
-        nc.own_left = nc.own_left + 1'b1;
+        out.arm_valid = 1'b1;
+        out.arm = group_arm(e.group, GROUP_MARKER);
       end
     end
 
@@ -657,47 +709,61 @@ module inr_track_decide
   end
 
   // ============================================================================
-  // Base advance and closed period
+  // Quota accounting, base advance and closed period
   // ============================================================================
 
+  // Every child has now proven receipt of the result of s - 4, or has closed
+  // it without ever opening it here
+  logic release4;
+  logic free_prev4;
+
+  assign release4   = complete && prev4_open;
+  assign free_prev4 = release4 && state4 == ENTRY_RETAIN;
+
+  logic                            release_any;
+  logic                            apply;
+  logic       [SEQ_W-WINDOW_W-1:0] base_high_next;
   ctx_entry_t                      settled;
   logic                            closed_start;
   decide_t                         final_out;
 
-  logic       [SEQ_W-WINDOW_W-1:0] base_high_next;
-
+  assign release_any = free_entry || free_prev4;
+  assign apply = e.kind != EVT_RELEASE && nc.state != GROUP_FREE;
   assign base_high_next = same_group ? i_last.ctx.base[SEQ_W-1:WINDOW_W] + 1'b1
                                      : i_in.base_high_next;
 
   inr_track_window u_window (
-      .i_apply         (e.kind != EVT_RELEASE && nc.state != GROUP_FREE),
+      .i_apply         (apply),
       .i_ctx           (nc),
+      .i_own_left      (c.own_left),
+      .i_shared_held   (c.shared_held),
+      .i_unreserved    (i_unreserved),
+      .i_unreserved_evt(unreserved),
+      .i_alloc         (out.alloc),
+      .i_release       (release_any),
+      .i_release4      (release4),
+      .i_index4        (index4),
+      .i_released      (released_keep),
       .i_base_high_next(base_high_next),
       .o_ctx           (settled),
-      .o_closed_start  (closed_start)
+      .o_closed_start  (closed_start),
+      .o_unreserved    (o_unreserved)
   );
 
   always_comb begin
     final_out = out;
+    final_out.release_valid = release_any;
+    final_out.release_slot = free_entry ? entry.slot : slot4;
     final_out.ctx = settled;
     if (closed_start) begin
       final_out.ctx.closed = 1'b1;
-      final_out.arm_valid = 1'b1;
-      final_out.arm = '{
-          kind: TIMER_GROUP,
-          per_group: 1'b1,
-          slot: '0,
-          gen: '0,
-          group: e.group,
-          seq: CLOSED_MARKER,
-          disarm: 1'b0
-      };
+      final_out.arm_valid  = 1'b1;
+      final_out.arm        = group_arm(e.group, CLOSED_MARKER);
     end
     final_out.rsp.state = final_out.ctx.state;
   end
 
-  assign o_out        = final_out;
-  assign o_unreserved = unreserved;
+  assign o_out = final_out;
 
   // ============================================================================
   // Assertions
@@ -728,7 +794,46 @@ module inr_track_decide
   a_quota_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && e.kind != EVT_RELEASE && nc.state != GROUP_FREE
-      |-> unreserved <= quota_t'(SLOTS) && nc.own_left <= nc.quota);
+      |-> o_unreserved <= quota_t'(SLOTS) && settled.own_left <= nc.quota);
+
+  // One arm per event, and a closed group never gets the plain group deadline
+  a_one_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && closed_start |-> !out.arm_valid && !out.check_valid);
+
+  a_closed_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && c.closed && out.arm_valid && out.arm.per_group |-> out.arm.seq == CLOSED_MARKER);
+
+  // IDLE entries are never marked opened from below
+  for (genvar slot_index = 0; slot_index < WINDOW; slot_index++) begin : g_below_assert
+    a_idle_not_below :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && settled.state != GROUP_FREE && settled.entries[slot_index].state == ENTRY_IDLE
+        |-> !settled.entries[slot_index].below);
+  end
+
+  logic [WINDOW-1:0] released_state;
+
+  always_comb begin
+    for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+      released_state[slot_index] = nc.entries[slot_index].state == ENTRY_RELEASED
+          || (release4 && index4 == WINDOW_W'(slot_index));
+    end
+  end
+
+  // Commands release nothing, and a base entry is never left RELEASED
+  a_released_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && apply && e.kind != EVT_CMD |-> released_state == (released_keep
+      | (release4 ? WINDOW'(1) << index4 : '0)));
+
+  a_base_not_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && exists |-> c.entries[c.base[WINDOW_W-1:0]].state != ENTRY_RELEASED);
+
+  a_release_holds_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && free_entry |-> !free_prev4);
 `endif
 
 endmodule

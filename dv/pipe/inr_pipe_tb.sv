@@ -60,7 +60,9 @@ module inr_pipe_tb
     output logic       o_owned_evt_valid,
     output logic       o_owned_evt_ready,
     output owned_evt_t o_owned_evt,
-    output logic       o_release_grant
+    output logic       o_release_grant,
+    output logic       o_check_grant,
+    output group_t     o_check_group
 );
 
   logic       pipe_ctx_valid;
@@ -150,7 +152,9 @@ module inr_pipe_tb
       .o_count        (o_count)
   );
 
-  // Release events are internal to the context unit
+  // Release and check events are internal to the context unit
   assign o_release_grant = u_ctx.release_pop;
+  assign o_check_grant   = u_ctx.check_pop;
+  assign o_check_group   = u_ctx.check_group;
 
 endmodule

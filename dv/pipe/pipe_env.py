@@ -16,6 +16,10 @@ PORTS = 4
 BANKS = 4
 FLIGHT = 6
 
+# Cycles from the grant of an event to the first cycle its group check can
+# be granted
+CHECK_DELAY = FLIGHT + 1
+
 
 def slice_of(port):
     """Ingress of a switch port."""
@@ -56,6 +60,7 @@ class PipeBench:
         self.faults = []
         self.responses = []
         self.returns = []
+        self.arm_log = []
 
     def clear(self):
         """Tables, queues and expected outputs, as after a reset."""
@@ -91,6 +96,7 @@ class PipeBench:
         self.group_armed = {}
         self.trunc_next = {}
         self.last_hdr_port = PORTS - 1
+        self.check_due = deque()
 
     # ==========================================================================
     # Setup
@@ -260,6 +266,7 @@ class PipeBench:
 
         driven = self.driven
         release = int(dut.o_release_grant.value)
+        check = int(dut.o_check_grant.value)
         done_valid = driven.get("i_done_valid", 0)
         done = done_valid and int(dut.o_done_ready.value)
         owned_valid = int(dut.o_owned_evt_valid.value)
@@ -270,7 +277,7 @@ class PipeBench:
         cmd = cmd_valid and int(dut.o_cmd_ready.value)
         hdr_valid = driven.get("i_hdr_valid", 0)
         hdr_ready = value(dut.o_hdr_ready) if hdr_valid else 0
-        grants = release + done + owned + timer + cmd + bin(hdr_ready).count("1")
+        grants = release + check + done + owned + timer + cmd + bin(hdr_ready).count("1")
         if grants > 1:
             self.error("more than one grant")
 
@@ -280,7 +287,14 @@ class PipeBench:
         if not init_done:
             if grants:
                 self.error("grant during the initialization sweep")
-        elif not release:
+        elif release:
+            pass
+        elif check:
+            if not self.model.checks:
+                self.error("group check granted with none owed")
+        elif self.check_due and self.check_due[0] <= self.cycle:
+            self.error("group check owed but not granted")
+        else:
             if done_valid:
                 expected = "done"
             elif owned_valid:
@@ -298,7 +312,15 @@ class PipeBench:
             if granted != expected:
                 self.error(f"granted {granted}, expected {expected}")
 
-        if done:
+        owed = len(self.model.checks)
+        if check and self.model.checks:
+            gid = self.model.checks.popleft()
+            self.check_due.popleft()
+            owed -= 1
+            if value(dut.o_check_group) != gid:
+                self.error(f"group check for {value(dut.o_check_group)}, expected {gid}")
+            self.apply(self.model.check(gid))
+        elif done:
             event = self.done_queue.popleft()
             self.apply(self.model.done(event))
         elif owned:
@@ -321,6 +343,11 @@ class PipeBench:
             out = self.model.header(event)
             out.dec["port"] = port
             self.apply(out, port)
+
+        # A check enters its queue when the event that owes it is written back
+        while len(self.model.checks) > owed:
+            owed += 1
+            self.check_due.append(self.cycle + CHECK_DELAY)
 
         if driven.get("i_trunc_valid", 0):
             ready = value(dut.o_trunc_ready)
@@ -423,6 +450,7 @@ class PipeBench:
                     del self.disarm_pending[arm["slot"]]
             else:
                 self.compare("timer arm", self.expect_arm, arm)
+                self.arm_log.append(arm)
                 if arm["per_group"]:
                     self.group_armed[arm["group"]] = arm
                 else:
@@ -540,6 +568,7 @@ class PipeBench:
     def busy(self):
         returning = any(self.model.ops[slot].sends == 0 for slot in self.detach_snapshot)
         return any(self.hdr_queue) or any(self.trunc_queue) or self.done_queue \
+            or self.model.checks \
             or self.timer_queue or self.cmd_queue or self.poison_due or self.done_due \
             or any(self.delivery_due) or self.ctrl_level and self.drain == "fast" \
             or returning
@@ -578,6 +607,8 @@ class PipeBench:
             if self.expect_dec[port]:
                 problems.append(f"missing decisions on ingress {port}: "
                                 f"{list(self.expect_dec[port])}")
+        if self.model.checks:
+            problems.append(f"group checks never granted: {list(self.model.checks)}")
         for name, queue in (("sends", self.expect_send), ("control packets", self.expect_ctrl),
                             ("timer arms", self.expect_arm), ("faults", self.expect_fault),
                             ("command responses", self.expect_rsp)):

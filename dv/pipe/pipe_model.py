@@ -35,8 +35,10 @@ CTRL_QUEUE_DEPTH = 16
 CTRL_ABORT_RESERVE = 4
 
 # The group deadline armed at the start of the closed period is told apart
-# from the one armed at an abort by its sequence field
+# from the one armed at an abort or for an IDLE base entry by its sequence
+# field
 CLOSED_MARKER = 1
+GROUP_MARKER = 0
 
 
 def accumulation_type(dtype):
@@ -51,6 +53,7 @@ def accumulation_type(dtype):
 class Entry:
     state: int = IDLE
     slot: int = 0
+    below: bool = False
 
 
 @dataclass
@@ -75,6 +78,13 @@ class Group:
 
     def is_member(self, rank):
         return (self.children >> rank) & 1 == 1
+
+    def base_entry(self):
+        return self.entries[self.base % WINDOW]
+
+    def base_forgotten(self):
+        """IDLE base entry with an entry past it opened from below."""
+        return self.base_entry().state == IDLE and any(entry.below for entry in self.entries)
 
     def down_rank(self):
         return 0 if self.root else self.up_rank
@@ -128,6 +138,7 @@ class PipeModel:
         self.free_list = deque((slot, 0) for slot in range(SLOTS))
         self.owner = [(0, 0)] * SLOTS
         self.ctrl_sent = 0
+        self.checks = deque()
 
     def group(self, gid):
         return self.groups.setdefault(gid, Group())
@@ -155,6 +166,7 @@ class PipeModel:
             if entry.state != RELEASED:
                 break
             entry.state = IDLE
+            entry.below = False
             group.base = (group.base + 1) % 65536
         if group.state == CLOSING and not group.closed \
                 and not any(entry.state in BUSY for entry in group.entries):
@@ -245,7 +257,7 @@ class PipeModel:
         else:
             self.emit(out, down, True)
         out.fault = dict(kind=fault_kind, group=gid, seq=seq, slot=slot, rank=rank)
-        out.arm = dict(kind=TIMER_GROUP, per_group=1, slot=0, gen=0, group=gid, seq=0, disarm=0)
+        out.arm = self.group_arm(gid)
         out.counts["aborted"] += 1
 
     def send(self, out, kind, slot, gid, seq, dtype, rank, dest, multicast=0, flags=0):
@@ -255,6 +267,30 @@ class PipeModel:
         out.send = dict(kind=kind, slot=slot, gen=operation.gen, group=gid, seq=seq, dtype=dtype,
                         op=group.op, elem_count=operation.elem_count, rank=rank,
                         multicast=multicast, dest=dest, flags=flags)
+
+    @staticmethod
+    def group_arm(gid):
+        return dict(kind=TIMER_GROUP, per_group=1, slot=0, gen=0, group=gid, seq=GROUP_MARKER,
+                    disarm=0)
+
+    def opened_below(self, out, gid, distance, base_idle):
+        """An entry past an IDLE base was opened by a child. The group deadline
+        is armed, or, when the event already arms a retention deadline, armed
+        by a check event that looks at the group again."""
+        if distance == 0 or not base_idle:
+            return
+        if out.arm is None:
+            out.arm = self.group_arm(gid)
+        elif out.arm["kind"] != TIMER_GROUP:
+            self.checks.append(gid)
+
+    def check(self, gid):
+        out = Outputs()
+        group = self.group(gid)
+        if group.state != FREE and not group.closed and group.base_forgotten():
+            out.arm = self.group_arm(gid)
+        self.settle(gid, out)
+        return out
 
     def retention_arm(self, out, slot, gid, seq):
         out.arm = dict(kind=TIMER_RETENTION, per_group=0, slot=slot, gen=self.ops[slot].gen,
@@ -276,6 +312,7 @@ class PipeModel:
         where, distance = self.classify(group, seq)
         entry = group.entries[seq % WINDOW]
         holds = where == "window" and entry.state in HOLDS_SLOT
+        base_idle = group.base_entry().state == IDLE
 
         if group.state == FREE or (not hdr["down"] and not group.is_member(rank)) \
                 or (hdr["down"] and group.root):
@@ -323,9 +360,10 @@ class PipeModel:
                         slot, gen = taken
                         self.ops[slot] = Operation(gid, seq, gen, hdr["elem_count"])
                         self.owner[slot] = (gid, seq)
-                        entry.state, entry.slot = COLLECT, slot
+                        entry.state, entry.slot, entry.below = COLLECT, slot, True
                         out.alloc = slot
                         self.accept(out, group, hdr)
+                        self.opened_below(out, gid, distance, base_idle)
             elif state == COLLECT:
                 if rank in operation.arrived:
                     out.counts["duplicate"] += 1
@@ -386,6 +424,8 @@ class PipeModel:
         elif opcode == ABORT:
             if state in (IDLE, COLLECT, UPWAIT):
                 self.abort(out, gid, seq, not hdr["down"], ABORT_RECEIVED, rank)
+                if state == IDLE and not hdr["down"]:
+                    entry.below = True
             else:
                 out.counts["unexpected"] += 1
 
@@ -415,14 +455,15 @@ class PipeModel:
             self.send(out, UP_PARTIAL, entry.slot, gid, seq, accumulation_type(group.dtype),
                       group.up_rank, group.parent_port)
 
-        # Operation s - 4, if still inside the window
+        # Operation s - 4, if still inside the window. An IDLE s - 4 goes as
+        # well, because every child has closed it.
         distance = (seq - group.base) % 65536
         if distance >= WINDOW // 2:
             older = group.entries[(seq - WINDOW // 2) % WINDOW]
             if older.state == RETAIN:
                 older.state = RELEASED
                 self.detach(group, older.slot, out)
-            elif older.state == ABORTED:
+            elif older.state in (ABORTED, IDLE):
                 older.state = RELEASED
 
     # --------------------------------------------------------------------------
@@ -491,9 +532,12 @@ class PipeModel:
                     group.state = FREE
                     self.unreserved += group.quota
             else:
+                forgotten = group.base_forgotten()
                 for entry in group.entries:
                     if entry.state == ABORTED:
                         entry.state = RELEASED
+                if forgotten:
+                    group.base_entry().state = RELEASED
         self.settle(gid, out)
         return out
 

@@ -810,3 +810,380 @@ async def test_random_traffic(dut):
             await FallingEdge(dut.i_clk)
     await bench.settle()
     bench.finish(minimum_decisions=2000)
+
+
+# ==============================================================================
+# Send-done phases, late packets and IDLE base entries
+# ==============================================================================
+
+def done_of(send, **fields):
+    done = dict(kind=send["kind"], slot=send["slot"], gen=send["gen"], group=send["group"],
+                seq=send["seq"], sent=1, poisoned=0, flags=0)
+    done.update(fields)
+    return done
+
+
+@cocotb.test()
+async def test_send_done_after_abort_and_release(dut):
+    """A poisoned partial reports after its entry was aborted and released."""
+    bench = await new_bench(dut)
+    held = []
+
+    def done(send):
+        if send["kind"] == m.UP_PARTIAL:
+            held.append(send)
+            return None
+        return 3, {}
+
+    bench.done_policy = done
+    bench.create(140, mask(1, 2), parent_port=50, quota=2)
+    await bench.settle()
+    for seq in (0, 1):
+        bench.contribute(140, seq, 1)
+        bench.contribute(140, seq, 2)
+    await bench.settle()
+    assert [send["seq"] for send in held] == [0, 1]
+
+    # Op 0 is poisoned and op 1 aborted by the parent while both partials
+    # are still in the egress
+    slot0, gen0 = bench.slot_of(140, 0)
+    slot1, _ = bench.slot_of(140, 1)
+    bench.poison(1, slot0, gen0)
+    await bench.settle()
+    bench.from_parent(140, 1, m.ABORT, parent_port=50)
+    await bench.settle()
+    assert entry_state(bench, 140, 0) == m.ABORTED and entry_state(bench, 140, 1) == m.ABORTED
+    aborts = bench.model_counts["aborted"]
+    assert aborts == 2
+
+    # The partial of op 1 reports poisoned while its entry is ABORTED
+    bench.done_queue.append(done_of(held[1], poisoned=1))
+    await bench.settle()
+    assert bench.model_counts["aborted"] == aborts
+    assert slot1 in [slot for _, slot in bench.returns]
+
+    # The group deadline releases both and the base moves past them, then
+    # the partial of op 0 reports poisoned
+    bench.expire_group(140)
+    await bench.settle()
+    assert bench.model.group(140).base == 2
+    assert slot0 not in [slot for _, slot in bench.returns]
+    faults = len(bench.faults)
+    bench.done_queue.append(done_of(held[0], poisoned=1))
+    await bench.settle()
+    assert bench.model_counts["aborted"] == aborts and len(bench.faults) == faults
+    assert slot0 in [slot for _, slot in bench.returns]
+    bench.finish(minimum_decisions=5)
+
+
+@cocotb.test()
+async def test_root_multicast_done_after_release(dut):
+    """Completion of s + 4 releases s while its multicast is still sending."""
+    bench = await new_bench(dut)
+    held = []
+
+    def done(send):
+        if send["kind"] == m.ROOT_MCAST and send["seq"] == 0:
+            held.append(send)
+            return None
+        return 2, {"flags": 0b0100}
+
+    bench.done_policy = done
+    bench.create(141, mask(3, 4), root=True, quota=5)
+    await bench.settle()
+    for seq in range(5):
+        bench.contribute(141, seq, 3)
+        bench.contribute(141, seq, 4)
+    await bench.settle()
+    slot0 = held[0]["slot"]
+    assert bench.model.group(141).base == 1
+    assert slot0 not in [slot for _, slot in bench.returns]
+
+    # The multicast finishes late and only gives its slot back
+    bench.done_queue.append(done_of(held[0], flags=0b1111))
+    await bench.settle()
+    assert slot0 in [slot for _, slot in bench.returns]
+
+    # Op 0 is now older than the base, and op 1 replays with its own flags
+    bench.contribute(141, 0, 3)
+    bench.contribute(141, 1, 4)
+    await bench.settle()
+    assert bench.ctrl_log[-1][1]["nack_reason"] == m.NACK_STALE
+    assert bench.sends[-1][1]["kind"] == m.REPLAY and bench.sends[-1][1]["flags"] == 0b0100
+    bench.finish(minimum_decisions=12)
+
+
+@cocotb.test()
+async def test_late_packets_outside_window(dut):
+    """Packets other than contributions that miss the window, and late NACKs."""
+    bench = await new_bench(dut)
+    held = []
+
+    def done(send):
+        if send["kind"] == m.UP_PARTIAL and send["seq"] == 2:
+            held.append(send)
+            return None
+        return 2, {}
+
+    bench.done_policy = done
+    bench.create(150, mask(1, 2), parent_port=12, up_rank=6, quota=4)
+    await bench.settle()
+
+    # A child aborts op 0, and the ABORT comes back after the release
+    bench.contribute(150, 0, 1, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    bench.expire_group(150)
+    await bench.settle()
+    assert bench.model.group(150).base == 1
+    sent = len(bench.ctrl_log)
+    bench.from_parent(150, 0, m.ABORT, parent_port=12)
+    bench.contribute(150, 0, 2, opcode=m.ABORT, elem_count=0)
+    for opcode in (m.RESULT, m.RETX_REQUEST, m.NACK):
+        bench.from_parent(150, 0, opcode, parent_port=12, nack_reason=m.NACK_STALE)
+    await bench.settle()
+
+    # The same kinds past the window
+    for opcode in (m.RESULT, m.RETX_REQUEST, m.NACK, m.ABORT):
+        bench.from_parent(150, 9, opcode, parent_port=12, nack_reason=m.NACK_STALE)
+    bench.contribute(150, 20, 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    assert len(bench.ctrl_log) == sent and bench.model_counts["unexpected"] == 10
+
+    # A partial in flight is aborted by poison, then the parent's stale NACK
+    # for it finds the entry ABORTED
+    bench.contribute(150, 2, 1)
+    bench.contribute(150, 2, 2)
+    await bench.settle()
+    slot, gen = bench.slot_of(150, 2)
+    bench.poison(0, slot, gen)
+    await bench.settle()
+    assert entry_state(bench, 150, 2) == m.ABORTED
+    aborts = bench.model_counts["aborted"]
+    for reason in (m.NACK_STALE, m.NACK_NO_SLOT, m.NACK_WINDOW):
+        bench.from_parent(150, 2, m.NACK, parent_port=12, nack_reason=reason)
+    await bench.settle()
+    assert bench.model_counts["aborted"] == aborts and bench.model_counts["unexpected"] == 13
+    bench.done_queue.append(done_of(held[0], poisoned=1))
+    await bench.settle()
+    bench.finish(minimum_decisions=16)
+
+
+@cocotb.test()
+async def test_idle_base_released_by_completion(dut):
+    """Completion of s + 4 releases an IDLE s, at the root and below it."""
+    bench = await new_bench(dut)
+    bench.create(160, mask(1, 2), root=True, quota=8)
+    bench.create(161, mask(5, 21), parent_port=40, quota=8)
+    await bench.settle()
+
+    # Nobody opened op 0. Each opening past it arms the group deadline, and
+    # the completion of op 4 releases it.
+    for seq in range(1, 5):
+        bench.contribute(160, seq, 1)
+        bench.contribute(160, seq, 2)
+    await bench.settle()
+    assert bench.model.group(160).base == 1 and entry_state(bench, 160, 8) == m.IDLE
+    group_arms = [arm for arm in bench.arm_log if arm["group"] == 160 and arm["per_group"]]
+    assert [arm["seq"] for arm in group_arms] == [m.GROUP_MARKER] * 4
+    bench.contribute(160, 0, 1)
+    bench.contribute(160, 8, 2)
+    await bench.settle()
+    assert bench.faults[-1]["kind"] == m.STALE and entry_state(bench, 160, 8) == m.COLLECT
+
+    # Below the root, completion of op 6 releases the IDLE op 2 behind the
+    # retained ops 0 and 1
+    for seq in (0, 1, 3, 4, 5):
+        bench.contribute(161, seq, 5)
+        bench.contribute(161, seq, 21)
+    await bench.settle()
+    for seq in (0, 1):
+        bench.from_parent(161, seq, m.RESULT, parent_port=40)
+    await bench.settle()
+    assert entry_state(bench, 161, 2) == m.IDLE
+    bench.contribute(161, 6, 5)
+    bench.contribute(161, 6, 21)
+    await bench.settle()
+    assert entry_state(bench, 161, 2) == m.RELEASED and bench.model.group(161).base == 0
+    bench.contribute(161, 2, 21)
+    await bench.settle()
+    assert bench.faults[-1]["kind"] == m.STALE
+    bench.expire_retention(161, 0)
+    await bench.settle()
+    assert bench.model.group(161).base == 1
+    bench.expire_retention(161, 1)
+    await bench.settle()
+    assert bench.model.group(161).base == 3
+    bench.contribute(161, 10, 5)
+    await bench.settle()
+    assert entry_state(bench, 161, 10) == m.COLLECT
+    bench.finish(minimum_decisions=26)
+
+
+@cocotb.test()
+async def test_idle_base_group_deadline(dut):
+    """Every child aborted the base operation on its own and moved on."""
+    bench = await new_bench(dut)
+    bench.create(170, mask(1, 2), root=True, quota=8)
+    bench.create(171, mask(3, 4), parent_port=20, quota=8)
+    await bench.settle()
+
+    # Root: op 0 IDLE, ops 1 to 7 aborted by children. The group deadline
+    # releases them all and the window turns over.
+    for seq in range(1, 8):
+        bench.contribute(170, seq, 1 + seq % 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    bench.contribute(170, 8, 1)
+    await bench.settle()
+    assert bench.ctrl_log[-1][1]["nack_reason"] == m.NACK_WINDOW
+    bench.expire_group(170)
+    await bench.settle()
+    assert bench.model.group(170).base == 8
+    bench.contribute(170, 8, 1)
+    bench.contribute(170, 8, 2)
+    await bench.settle()
+    assert entry_state(bench, 170, 8) == m.RETAIN
+
+    # Inner node: a contribution opens op 3 past the IDLE op 2, which the
+    # deadline then releases
+    for seq in (0, 1):
+        bench.contribute(171, seq, 3)
+        bench.contribute(171, seq, 4)
+    await bench.settle()
+    for seq in (0, 1):
+        bench.from_parent(171, seq, m.RESULT, parent_port=20)
+    await bench.settle()
+    for seq in (0, 1):
+        bench.expire_retention(171, seq)
+    await bench.settle()
+    assert bench.model.group(171).base == 2
+    bench.contribute(171, 3, 3)
+    await bench.settle()
+    bench.expire_group(171)
+    await bench.settle()
+    assert bench.model.group(171).base == 3 and entry_state(bench, 171, 3) == m.COLLECT
+    bench.contribute(171, 2, 4)
+    bench.contribute(171, 3, 4)
+    await bench.settle()
+    assert bench.faults[-1]["kind"] == m.STALE and entry_state(bench, 171, 3) == m.UPWAIT
+    bench.finish(minimum_decisions=19)
+
+
+@cocotb.test()
+async def test_parent_abort_opens_nothing(dut):
+    """An entry opened only by the parent's ABORT releases no IDLE base."""
+    bench = await new_bench(dut)
+    bench.create(180, mask(1, 2), parent_port=30, quota=4)
+    await bench.settle()
+    bench.from_parent(180, 1, m.ABORT, parent_port=30)
+    await bench.settle()
+    bench.expire_group(180)
+    await bench.settle()
+    assert bench.model.group(180).base == 0 and entry_state(bench, 180, 1) == m.RELEASED
+
+    # Op 0 is still open to the children, and its completion moves the base
+    bench.contribute(180, 0, 1)
+    bench.contribute(180, 0, 2)
+    await bench.settle()
+    assert entry_state(bench, 180, 0) == m.UPWAIT
+    bench.from_parent(180, 0, m.RESULT, parent_port=30)
+    await bench.settle()
+    bench.expire_retention(180, 0)
+    await bench.settle()
+    assert bench.model.group(180).base == 2
+    assert not [fault for fault in bench.faults if fault["kind"] == m.STALE]
+    bench.finish(minimum_decisions=4)
+
+
+@cocotb.test()
+async def test_group_check_after_root_completion(dut):
+    """A one-child root opens and completes past an IDLE base in one event."""
+    bench = await new_bench(dut)
+    groups = list(range(190, 202))
+    for gid in groups:
+        bench.create(gid, mask(gid - 190), root=True, quota=1)
+    await bench.settle()
+
+    # Every contribution arms a retention deadline and owes a group check.
+    # Twelve in a row fill the check queue behind them.
+    for gid in groups:
+        bench.contribute(gid, 1, gid - 190, port=gid % PORTS)
+    await bench.settle()
+    for gid in groups:
+        kinds = [(arm["kind"], arm["seq"]) for arm in bench.arm_log if arm["group"] == gid]
+        assert kinds == [(m.TIMER_RETENTION, 1), (m.TIMER_GROUP, m.GROUP_MARKER)], kinds
+    for gid in groups[:4]:
+        bench.expire_group(gid)
+    await bench.settle()
+    for gid in groups[:4]:
+        assert bench.model.group(gid).base == 1
+        bench.contribute(gid, 0, gid - 190, port=gid % PORTS)
+    await bench.settle()
+    assert [fault["kind"] for fault in bench.faults] == [m.STALE] * 4
+
+    # The rest open op 5, which also releases op 1. Releases go first, so
+    # the checks queue up behind them.
+    deepest = 0
+    for gid in groups[4:11]:
+        bench.contribute(gid, 5, gid - 190, port=gid % PORTS)
+    for _ in range(60):
+        await FallingEdge(dut.i_clk)
+        deepest = max(deepest, dut.u_ctx.check_level.value.to_unsigned())
+    await bench.settle()
+    assert deepest > 1, deepest
+    for gid in groups[4:11]:
+        assert entry_state(bench, gid, 1) == m.RELEASED and bench.group_armed[gid]["seq"] == 0
+
+    # Op 4 releases the IDLE op 0 itself, so its check arms nothing
+    bench.contribute(201, 4, 11, port=0)
+    await bench.settle()
+    kinds = [(arm["kind"], arm["seq"]) for arm in bench.arm_log if arm["group"] == 201]
+    assert kinds[2:] == [(m.TIMER_RETENTION, 4)], kinds
+    assert bench.model.group(201).base == 1
+    bench.finish(minimum_decisions=24)
+
+
+@cocotb.test()
+async def test_group_deadline_markers(dut):
+    """Group deadlines carry the sequence they were armed with."""
+    bench = await new_bench(dut)
+    bench.create(210, mask(1, 2), root=True, quota=2)
+    await bench.settle()
+    bench.contribute(210, 0, 1, opcode=m.ABORT, elem_count=0)
+    bench.contribute(210, 2, 2)
+    await bench.settle()
+    bench.destroy(210)
+    await bench.settle()
+
+    # The abort deadline releases op 0, which leaves the IDLE op 1 at the base
+    assert bench.group_armed[210]["seq"] == m.GROUP_MARKER
+    bench.expire_group(210)
+    await bench.settle()
+    assert bench.model.group(210).base == 1 and not bench.model.group(210).closed
+
+    # A child's ABORT opens op 3 past it, and that deadline releases both
+    bench.contribute(210, 3, 1, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    bench.expire_group(210)
+    await bench.settle()
+    assert bench.model.group(210).base == 2
+    unexpected = bench.model_counts["unexpected"]
+    bench.contribute(210, 1, 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    assert bench.model_counts["unexpected"] == unexpected + 1
+
+    # The last open operation aborts, and the closed period follows
+    bench.contribute(210, 2, 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    bench.expire_group(210)
+    await bench.settle()
+    assert bench.model.group(210).closed and bench.model.group(210).base == 4
+    assert bench.group_armed[210]["seq"] == m.CLOSED_MARKER
+
+    # A plain group deadline during the closed period frees nothing
+    bench.timer(m.TIMER_GROUP, 210, m.GROUP_MARKER)
+    await bench.settle()
+    assert bench.model.group(210).state == m.CLOSING
+    bench.expire_group(210)
+    await bench.settle()
+    assert bench.model.group(210).state == m.FREE
+    bench.finish(minimum_decisions=5)
