@@ -50,6 +50,7 @@ elab:
 # ------------------------------------------------------------------------------
 
 test:
+	$(if $(BENCH)$(TESTCASE),,$(PYTHON) -m pytest -q -p no:cacheprovider dv/model)
 	$(PYTHON) dv/run.py $(BENCH) \
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
 	  $(if $(SEED),--seed $(SEED)) \

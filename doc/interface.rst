@@ -290,9 +290,11 @@ every child aborted it on its own and moved on. Completion of s + 4 therefore
 also releases an IDLE entry s. Each entry has an opened-from-below bit, set
 when a child's contribution or a child's ABORT opens it. When an entry past
 the base is opened from below while the base entry is IDLE, the group's
-deadline is armed, and at its expiry the IDLE base entry is released. An
-entry opened only by the parent's ABORT proves nothing about the children and
-does not arm it.
+deadline is armed, and at its expiry the IDLE base entry is released. One
+expiry releases at most one IDLE entry, and the next opening from below arms
+the deadline again. An entry opened only by the parent's ABORT proves nothing
+about the children and does not arm it, and nothing arms it during a closed
+period.
 
 The data-complete bit is cleared when the entry enters UPWAIT or RETAIN. It is
 set when the egress reports that the send that ends the phase has finished:

@@ -10,6 +10,7 @@ BUILD_ARGS.
 """
 
 import argparse
+import copy
 import importlib.util
 import os
 import re
@@ -18,7 +19,7 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import cocotb_tools.runner
-from concurrent.futures import ProcessPoolExecutor
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -107,7 +108,7 @@ def run_bench(name, testcase, seed, build_root, listed):
     sources += [DV / name / extra for extra in getattr(bench, "EXTRA_SOURCES", [])]
     unique = list(dict.fromkeys(sources))
 
-    build_dir = build_root / name
+    build_dir = (build_root / name).resolve()
     runner = get_runner("verilator")
     runner.build(
         sources=unique,
@@ -121,36 +122,67 @@ def run_bench(name, testcase, seed, build_root, listed):
 
     extra_env = {"PYTHONPATH": os.pathsep.join([str(DV), str(DV / name), os.environ.get("PYTHONPATH", "")])}
     sys.path[:0] = [str(DV), str(DV / name)]
-    results = build_dir / "results.xml"
-    results.unlink(missing_ok=True)
-    try:
-        runner.test(
-            test_module=",".join(bench.TEST_MODULES),
-            hdl_toplevel=bench.TOPLEVEL,
-            testcase=testcase,
-            seed=seed,
-            build_dir=build_dir,
-            test_dir=build_dir,
-            extra_env=extra_env,
-            log_file=build_dir / "test.log",
-        )
-    except Exception as error:
-        print(f"{name}: simulation ended early: {error}")
+
+    # A bench with PARALLEL set runs each test in a simulator of its own, all
+    # from the one build
+    wanted = testcase.split(",") if testcase else None
+    if getattr(bench, "PARALLEL", False):
+        shards = [
+            ([module], test)
+            for module in bench.TEST_MODULES
+            for test in module_tests(name, [module])
+            if wanted is None or test in wanted
+        ]
+    else:
+        shards = [(list(bench.TEST_MODULES), testcase)]
+
+    def run_shard(index, shard):
+        modules, shard_testcase = shard
+        test_dir = build_dir / f"run{index}"
+        test_dir.mkdir(parents=True, exist_ok=True)
+        results = (test_dir / "results.xml").resolve()
+        results.unlink(missing_ok=True)
+        try:
+            copy.deepcopy(runner).test(
+                test_module=",".join(modules),
+                hdl_toplevel=bench.TOPLEVEL,
+                testcase=shard_testcase,
+                seed=seed,
+                build_dir=build_dir,
+                test_dir=test_dir,
+                results_xml=str(results),
+                extra_env=extra_env,
+                log_file=test_dir / "test.log",
+            )
+        except Exception as error:
+            print(f"{name}: simulation ended early: {error}")
+        return count_results(name, results, listed) if results.exists() else ([], [], [])
+
+    passed, failed, known = [], [], []
+    with ThreadPoolExecutor(max_workers=min(len(shards), os.cpu_count() or 1) or 1) as pool:
+        for shard_passed, shard_failed, shard_known in pool.map(run_shard, range(len(shards)), shards):
+            passed += shard_passed
+            failed += shard_failed
+            known += shard_known
 
     # A test that never reported, for example after an assertion stopped the
     # simulator, counts as failed
-    passed, failed, known = count_results(name, results, listed) if results.exists() else ([], [], [])
     for test in expected_tests(bench, name, testcase):
         if test not in passed + failed + known:
             (known if (name, test) in listed else failed).append(test)
     return passed, failed, known
 
 
-def expected_tests(bench, name, testcase):
+def module_tests(name, modules):
     tests = []
-    for module in bench.TEST_MODULES:
+    for module in modules:
         source = (DV / name / f"{module}.py").read_text()
         tests += re.findall(r"^@cocotb\.test\([^\n]*\)\s*\n(?:@[^\n]*\n)*async def (\w+)", source, re.M)
+    return tests
+
+
+def expected_tests(bench, name, testcase):
+    tests = module_tests(name, bench.TEST_MODULES)
     if testcase:
         tests = [test for test in tests if test in testcase.split(",")]
     return tests

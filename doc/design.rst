@@ -1,0 +1,306 @@
+=================================
+Coonoor-INR Design Description
+=================================
+
+.. sectnum::
+
+Structure
+=========
+
+The engine is split into the units listed in the following table. Every unit
+is one module with its own submodules, and inr_top connects them by name.
+
+================  =====  ==============================================================
+Unit              Count  Role
+================  =====  ==============================================================
+inr_ingress       4      Header parse and checks, payload queue, realignment, widening
+inr_xbar          1      4x4 beat crossbar into the banks
+inr_bank          4      Accumulator memory, SECDED, read-modify-write pipeline
+inr_alu           4      32-lane merge beside each bank, and the narrowing lanes
+inr_egress        1      Send contexts, cut-through, read-back, control packets
+inr_ctx           1      Front of the event pipeline and the group context table
+inr_slot          1      Free list, generations, slot return, owner lookup
+inr_track         1      Slot track table, decisions and outputs of the pipeline
+inr_retx          1      Slot and group deadline wheels
+inr_fault         1      Fault queue, counters and interrupt
+inr_csr           1      AXI4-Lite register file and group commands
+================  =====  ==============================================================
+
+All RAMs are instances of ``inr_ram_1r1w``, a two-port wrapper with a
+registered read whose behavioral model returns the old contents on a read of
+the address written in the same cycle. Flop FIFOs are instances of
+``inr_fifo``. Types shared by units are in ``inr_pkg``. Each unit that needs
+types of its own has a package beside it (``inr_bank_pkg``,
+``inr_ingress_pkg``, ``inr_egress_pkg``, ``inr_pipe_pkg``, ``inr_retx_pkg``).
+
+Element Stream
+==============
+
+Payload moves from the ingress to the banks as a Tydi stream of 32 lanes of 32
+bits with two dimensions. The fields of a transfer (``beat_t``) are listed in
+the following table.
+
+=============  ==========================================================
+Field          Meaning
+=============  ==========================================================
+data           32 lanes. Lane l of beat j holds element 32j + l
+strb           Low for an empty transfer
+stai, endi     First and last valid lane. stai is always 0
+last[0]        Closes the packet
+last[1]        Closes the operation
+slot, gen      Accumulator slot and its generation
+beat           Beat index within the slot, 0 to 31
+op, is_int     Operator and accumulation type
+store          Overwrite (RESULT) instead of merge
+child_count    Number of children whose merges make a word final
+poison         Padding of a truncated packet
+=============  ==========================================================
+
+The header stream is the parent of this stream. An ingress hands a header to
+the event pipeline before any of its payload moves on, and it never holds a
+header back to wait for payload. Empty transfers close header-only packets
+inside the ingress and are never routed to a bank.
+
+Ingress
+=======
+
+Each ingress checks the header of the first beat in two stages, the CRC-32C
+over 224 bits in the first and the field checks in the second, and passes it
+to the event pipeline about four cycles after the first beat's handshake.
+Meanwhile the payload is realigned and kept in a payload queue of 32 entries
+of 128 bytes, held in two 16-entry RAMs for even and odd entries so that the
+last beat of a packet can close two entries in one cycle. The queue covers
+the decision latency, the header arbitration and crossbar waits, which come
+to about 20 cycles, and holds one full FP32 operation.
+
+The pipeline returns exactly one decision per header, in order. The release
+stage then stamps each beat with slot, generation and child count, or drops
+the packet. A BF16 or FP16 queue entry makes two internal beats and an FP8
+entry four, so the ingress back-pressures narrow sources. Widening is exact
+and one stage deep. A narrow NaN becomes a quiet FP32 NaN with the same sign
+and its payload at the top of the fraction.
+
+TREADY is registered. It is high once the initialization sweep is done, while
+at least two queue entries are free and, at the start of a packet, a
+descriptor is free. Descriptors, decisions and the header queue are eight
+deep, the fault-record queue four and the truncation-event queue two.
+
+Crossbar
+========
+
+The crossbar keeps one queue of two beats per (ingress, bank) pair and a
+two-entry output queue per bank, for about two cycles of latency. Each bank
+grants one ingress per cycle, round robin from the ingress after the last
+winner. An ingress is ready when every one of its queues has room.
+
+One queue per ingress was measured against one per pair in the crossbar
+bench, with four ingresses sending 32-beat operations of random slots and the
+banks always ready. The figures are listed in the following table (make test
+BENCH=xbar).
+
+=======================================  =====================  ======================
+Traffic                                  One queue per ingress  One queue per pair
+=======================================  =====================  ======================
+Four children of a slot in lockstep      3.656 beats/cycle      3.859 beats/cycle
+Random start offsets                     3.737 beats/cycle      3.875 beats/cycle
+=======================================  =====================  ======================
+
+Both clear the 2.72 beats per cycle that the throughput target needs, and the
+per-pair queues are kept because they are faster in both cases, at the cost
+of 16 queues instead of 4.
+
+Bank
+====
+
+Word layout
+-----------
+
+A bank holds NUM_SLOTS times 8 words at address {slot, beat[4:2]}, because
+beat j of slot s lives in bank (j + s) mod 4. A word is 1,171 bits, laid out
+as listed in the following table.
+
+==============  ===========  ==============================================
+Bits            Field        Code
+==============  ===========  ==============================================
+72p to 72p+63   Lane pair p  Data of lanes 2p and 2p + 1
+72p+64 to +71   Check p      Hsiao (72,64) over pair p
+1152 to 1164    Metadata     Merge count (7), flags (4), poison, final
+1165 to 1170    Check        Hsiao (19,13) over the metadata
+==============  ===========  ==============================================
+
+The Hsiao columns of the data bits are the odd-weight vectors of weight three
+or more, in order of weight and then value. The check bits take the unit
+columns.
+
+Beat-valid bits (one flop per word) and the generation of every slot are kept
+in flops. A free clears the slot's eight valid bits in each bank and loads
+the new generation one cycle after ``i_free``. A read of a word whose valid
+bit is clear yields the operator's identity, count 0 and no flags.
+
+Pipeline
+--------
+
+The stages of the read-modify-write pipeline are listed in the following
+table.
+
+=====  ===================  =======================================================
+Stage  Name                 Work
+=====  ===================  =======================================================
+0      Port                 Handshake, generation check at entry
+1      Compare              Word address and generation against every op in flight
+                            and every collision-queue entry
+2      Priority             Youngest match, queue or issue
+3      Issue                RAM read, or forward from the ALU output
+4      Macro output         Registered read data
+5      Syndrome             SECDED syndromes of 16 pairs and the metadata
+6      Correct              Correction, identity for clear words, ALU operands
+7-11   ALU                  Five stages in inr_alu
+12     Write                Encode, generation check at write-back, write, event
+=====  ===================  =======================================================
+
+A merge with nothing ahead of it raises its final-beat event 13 cycles after
+its handshake. A beat that matches an op in flight waits in the collision
+queue (16 entries of control, with the beat data in a 24-entry RAM) and
+issues exactly one ALU pass behind its predecessor, taking the predecessor's
+result from the ALU output instead of the RAM. If it cannot reach the priority
+stage in time it reads the word again once the predecessor has written. The
+forward path runs from the ALU output registers into the ALU's first stage
+without a register of its own, because one more cycle would stretch a word's
+merge loop to six cycles and break the lockstep rate.
+
+The bank bench drives the lockstep pattern, four beats per word on
+consecutive cycles, at full rate. It measured 512 beats in 512 cycles with
+the collision queue at most 6 of 16 entries full (make test BENCH=bank).
+
+Read-back and errors
+--------------------
+
+A read-back takes the slot of a merge at the issue stage, and its response
+leaves five cycles after its handshake. It is not ordered against merges. A
+read-back that finds a correctable error writes the corrected word back in
+the write slot of the merge it displaced, and one that finds an uncorrectable
+error writes the word back with poison set and reports the slot. When an op
+of the same word is in flight, the read-back returns corrected data without
+counting or repairing, because the op will write the word.
+
+A double-bit error in the metadata makes the word read as final, poisoned and
+count 0, so every later merge raises a poisoned final-beat event and the
+egress never waits for the word. Stores do not read the old word.
+
+ALU
+===
+
+Each lane of ``inr_alu`` computes FP32 sum, min and max and INT32 sum, min and
+max with a fixed latency of five cycles. The FP32 adder stages are: unpack and
+magnitude compare, swap, alignment shift, add (with the exact difference and
+its leading-zero count computed in parallel for exponent distances of 0 and
+1), and normalize and round, where three framings of the sum are rounded in
+parallel. Overflow also raises inexact. Invalid is raised only for a
+signalling NaN input or infinity minus infinity. INT32 operations and stores
+raise no flags. The flags of an operation are the OR over its 32 lanes.
+
+``inr_alu_narrow`` narrows FP32 lanes to BF16, FP16, E4M3 or E5M2 with round
+to nearest even in two cycles. A narrow result is right-aligned in its lane.
+The canonical NaNs are 0x7FC0 (BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E
+(E5M2). A finite FP8 value beyond the format's range saturates with the
+saturated and inexact flags, and an infinity narrowed to E4M3 gives 448 with
+the saturated flag. The egress does not use the narrowing lanes yet.
+
+Event Pipeline
+==============
+
+Stages
+------
+
+One pipeline from inr_ctx through inr_slot to inr_track handles one event per
+cycle and never stalls. Its stages are listed in the following table.
+
+=====  ==========  ==============================================================
+Stage  Unit        Work
+=====  ==========  ==============================================================
+P0     inr_ctx     Arbitration: slot release, send-done, slot events, timer
+                   events, commands, ingress headers (round robin)
+P1     inr_ctx     Context table read
+P2     inr_ctx     Context data with bypass, checks against the context, window
+                   classification
+P3     inr_slot    Three free-list candidates offered for allocation
+P4     inr_track   Context data with bypass, track table read
+P5     inr_track   Decision with bypass of the previous event (one-cycle loop)
+P6     inr_track   Write-back of both tables, outputs
+=====  ==========  ==============================================================
+
+A header's decision reaches its ingress six cycles after the header's
+handshake. Allocation and the quota decision are made at P5, where the state
+is final. Timer events are granted only when the control queue has room for
+everything that the events in flight may emit.
+
+Slot return
+-----------
+
+A slot's quota returns to its group at the event that lets the slot go. The
+slot itself returns through an internal release event of the highest
+priority, once the slot's outstanding sends have reached zero and every
+ingress has delivered the packets that it had accepted before the release
+(16-bit released and delivered counters per ingress, compared with a snapshot
+taken at the release). The free list is a FIFO, filled with slots 0 to 511 by
+the initialization sweep.
+
+Truncation events from the ingresses and poison events from the banks (a
+four-entry queue per bank, where an event that finds the queue full is lost
+because the poisoned beats still abort the operation through the send-done)
+are looked up in an owner table that maps a slot to its group and sequence
+before they enter arbitration.
+
+Egress
+======
+
+Eight send contexts serve the four egress ports, two per port. A send request
+takes a free context at once or waits in a pending-send queue of 512 entries.
+Final-beat events from the banks are matched on slot and generation against
+the bound contexts. An upward partial or a result multicast sends its header
+at once and each beat as its final event arrives, with a small reorder buffer
+per port, and reads back the beats that it missed. A root multicast waits
+until every beat is final and then reads the result back. Send-done reports
+go to the event pipeline through a 16-entry queue.
+
+Timers
+======
+
+Each wheel of ``inr_retx`` visits one entry per cycle. The slot wheel has a
+512-entry RAM of deadlines written only by arms, and a 512-entry RAM of
+re-armed retry deadlines written only by re-arms, so that neither ever waits
+for the other's write port. A flop per slot tells which of the two holds the
+live deadline. The group wheel has a 1,024-entry RAM and never re-arms.
+Deadlines are compared with a free-running 32-bit cycle counter in serial
+arithmetic, and the two wheels alternate when both fire.
+
+Memories
+========
+
+The memories behind ``inr_ram_1r1w`` are listed in the following table.
+
+==========================  =====  ==============  ================================
+Memory                      Count  Size            Unit
+==========================  =====  ==============  ================================
+Accumulator words           4      4,096 x 1,171   inr_bank
+Beat buffer                 4      24 x 1,024      inr_bank
+Payload queue               8      16 x 1,024+     inr_ingress (two per slice)
+Group context table         1      1,024 entries   inr_ctx
+Slot track table            1      512 entries     inr_track
+Free list and owner table   2      512 entries     inr_slot
+Pending sends               1      512 entries     inr_egress
+Slot deadlines              1      512 x 65        inr_retx
+Re-armed deadlines          1      512 x 32        inr_retx
+Group deadlines             1      1,024 x 51      inr_retx
+==========================  =====  ==============  ================================
+
+The wrapper is a behavioral model in every build so far. Mapping it to the
+platform's 128x64 register-file macros in the layout flow is not done.
+
+Budgets
+=======
+
+The throughput and latency targets, and the figures measured for them, are in
+the README's results table. The latency budget of the plan is about 10 cycles
+for header checks and the event pipeline, 2 for the crossbar, 13 in the bank
+and 5 in the egress.

@@ -1,0 +1,189 @@
+===================================
+Coonoor-INR Design Review Findings
+===================================
+
+.. sectnum::
+
+Findings
+========
+
+The architecture was reviewed before design work by reading it against the
+requirements and working concrete cases through it: operations that meet on
+the same state, full queues, errors and resets in mid-operation, and the
+budgets. Findings 11 to 16 came from a second reading of the plan, and
+findings 17 to 20 from the Murphi model of the retransmission protocol. Each
+finding was shown with a failing case. The fix is part of
+the specification (Coonoor-INR Interface Specification) or of the
+microarchitecture (Coonoor-INR Design Description).
+
+The findings are listed in the following table. The last column names the
+bench and test, or the run, that covers the finding, in the form
+``bench::test``. Where no such test exists yet, it says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 7 27 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A replay or upward resend reads a slot before its last store or merge
+       has been written, and returns the old partial.
+     - High
+     - A data-complete bit per operation, set by the egress's send-done for
+       the send that ends the phase. Replays and resends wait for it, and
+       earlier duplicates are dropped and counted.
+     - ``pipe::test_contribution_in_every_state``, ``top::test_duplicates``
+   * - 2
+     - A double-bit error during the completing merge still sends the word to
+       the parent as good data, and an error found by a replay aborts a result
+       that every other child already holds.
+     - High
+     - Final-beat events and read-backs carry poison, and a packet with a
+       poisoned beat ends with the discard flag. Aborts only from COLLECT and
+       UPWAIT. A poisoned retained operation answers duplicates with an ABORT
+       and a fault record.
+     - ``bank::test_ecc_merge``, ``bank::test_ecc_read_back``, ``egress::test_poison``, ``pipe::test_poisoned_sends``
+   * - 3
+     - A group destroyed with a resend in flight and created again accepts the
+       old contribution into its new operation of the same sequence.
+     - High
+     - Destroy drains, then the group stays closed for one retention time and
+       answers every packet with a stale NACK. Create returns CLOSING
+       meanwhile.
+     - ``pipe::test_destroy_and_recreate``, ``top::test_group_lifecycle``
+   * - 4
+     - An aborted operation has no state. A late resend reopens it and the
+       base never passes it, so the group stops after eight operations.
+     - High
+     - ABORTED state without a slot, released like RETAIN. A contribution to
+       it gets an ABORT.
+     - ``pipe::test_contribution_in_every_state``, ``pipe::test_release_and_base_advance``
+   * - 5
+     - Deadlines checked by the wheel are seen up to a turn late and slip a
+       turn when the control queue is full, so aborts come well after four
+       timeouts.
+     - High
+     - One retry budget and one abort deadline per operation, re-armed from
+       the previous deadline, armed one wheel period plus the event latency
+       early, held when they cannot be issued. Minimum timeout 1,024 cycles.
+       Room in the control queue is reserved for aborts.
+     - ``retx::test_deadline_windows``, ``retx::test_held_event``, ``retx::test_retry_and_abort``. The event pipeline does not arm retry and abort deadlines yet, so no top-level test covers the bound
+   * - 6
+     - A beat of an aborted operation writes back after its slot was freed and
+       marks a word valid for the next owner.
+     - High
+     - The generation is checked again at write-back and gates the write, the
+       valid bit and the final-beat event. It is also part of the hazard
+       compare.
+     - ``bank::test_free_under_traffic``
+   * - 7
+     - A completing header waits for a send context in the shared event
+       pipeline while the send-done events that would free one wait behind it.
+     - High
+     - The event pipeline never waits for a context. A send that finds none
+       waits in the egress's pending-send queue, and send-done events have a
+       queue of their own that never fills.
+     - ``egress::test_context_exhaustion``, ``egress::test_done_backpressure``
+   * - 8
+     - The throughput budget leaves out result traffic, so the non-root test
+       cannot reach the target.
+     - High
+     - The throughput test runs at the root, in lockstep and at random
+       offsets. The non-root figure is measured and reported.
+     - ``top::test_throughput``, ``top::test_throughput_nonroot``
+   * - 9
+     - Four children of one slot in lockstep serialize on one word and cap the
+       rate near 2,180 bits per cycle with a four-entry collision queue.
+     - Medium
+     - A collision queue of 16 entries, each compared with every incoming
+       beat, with the lockstep pattern in the throughput test.
+     - ``bank::test_lockstep_rate``, ``xbar::test_throughput_lockstep``, ``top::test_throughput``
+   * - 10
+     - A 64-slot bank with its ALU inside is too large for unit layout.
+     - Medium
+     - The ALU is a separate instance beside the bank, laid out on its own at
+       a reduced lane count.
+     - Not covered yet. No unit layout has completed
+   * - 11
+     - A truncated contribution, or a lost merge count, leaves words that
+       never become final, so a send context waits forever and the slot is
+       never freed.
+     - High
+     - The ingress pads a truncated packet with poisoned beats up to its
+       element count. A merge into a word whose metadata is uncorrectable
+       always raises a poisoned final-beat event.
+     - ``ingress::test_truncation_and_overlength``, ``bank::test_ecc_merge``, ``top::test_truncated_and_overlength``
+   * - 12
+     - ABORTED entries and closing groups have no slot and so no timer, so the
+       window and a destroy never finish.
+     - High
+     - A per-group deadline wheel, armed at each abort and at the start of
+       the closed period, releases ABORTED entries and frees a closed group.
+     - ``pipe::test_group_deadline_markers``, ``retx::test_deadline_windows``
+   * - 13
+     - An operation released by s + 4 while an older one is still open falls
+       back to IDLE, so a late duplicate reopens it and the base stops on it.
+     - High
+     - RELEASED state without a slot, answered with a stale NACK. The base
+       advances past consecutive RELEASED entries.
+     - ``pipe::test_release_and_base_advance``
+   * - 14
+     - Two child engines abort an operation that is still IDLE at their
+       parent, which drops the ABORT, so the operation never closes and the
+       group stops.
+     - High
+     - An ABORT for an IDLE operation inside the window enters ABORTED
+       without a slot and is forwarded as in COLLECT.
+     - ``pipe::test_other_packets_in_every_state``, ``pipe::test_parent_abort_opens_nothing``
+   * - 15
+     - At the root, an uncorrectable error during the last merge lands after
+       the operation entered RETAIN, so nothing aborts it and no child is
+       told.
+     - High
+     - A poisoned root multicast or result multicast aborts the operation:
+       ABORT to every child, a fault record, ABORTED.
+     - ``pipe::test_poisoned_sends``
+   * - 16
+     - Egress backpressure that holds every send context stops every group on
+       every ingress behind the shared event pipeline.
+     - High
+     - The pending-send queue in the egress (one entry per slot) takes the
+       send, and the payload is released. A replay or resend that finds no
+       context is dropped and counted.
+     - ``egress::test_context_exhaustion``. No top-level test holds every context yet
+   * - 17
+     - An upward partial or a multicast finishes after its operation was
+       aborted or released, and its send-done acts on an entry that has moved
+       on.
+     - High
+     - A send-done changes the operation only if the entry still holds it in
+       the phase that started the send. Otherwise it only returns the slot
+       reference.
+     - ``pipe::test_send_done_after_abort_and_release``,
+       ``pipe::test_root_multicast_done_after_release``
+   * - 18
+     - An ABORT echoed back down, or a late stale NACK, arrives after its
+       entry was released and the base moved on.
+     - Medium
+     - Packets other than contributions that are older than the base or past
+       the window are dropped and counted. A NACK outside UPWAIT is dropped.
+     - ``pipe::test_late_packets_outside_window``
+   * - 19
+     - Every child aborts the base operation on its own and moves on, so the
+       base entry stays IDLE and the group stops after eight operations.
+     - High
+     - Completion of s + 4 also releases an IDLE s, and the group deadline
+       releases an IDLE base entry once a later entry was opened from below.
+     - ``pipe::test_idle_base_released_by_completion``,
+       ``pipe::test_idle_base_group_deadline``
+   * - 20
+     - The parent's ABORT opens an IDLE entry, and the group deadline then
+       releases the base operation before its children have contributed.
+     - Medium
+     - Only an entry opened by a child's contribution or ABORT arms the
+       deadline.
+     - ``pipe::test_parent_abort_opens_nothing``

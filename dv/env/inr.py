@@ -1,0 +1,543 @@
+# ==============================================================================
+# inr.py : testbench driver of the reduction engine
+# ==============================================================================
+
+import logging
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import (Event, Lock, RisingEdge, SimTimeoutError, Timer,
+                             with_timeout)
+
+from model import (COUNTERS, DTYPE_NAMES, GROUP_VISIT_PERIOD, OPERATOR_NAMES,
+                   PORTS, SLOT_VISIT_PERIOD, Command, CommandStatus, Counter,
+                   Direction, DType, FaultKind, Frame, GroupConfig,
+                   GroupState, Header, NackReason, NodeModel, Opcode, Reg,
+                   accumulation_type, build_frame, counter_address,
+                   from_bytes, group_config_word, group_status_fields,
+                   to_bytes)
+from model.numeric import NUMPY_TYPE
+
+from .axil import axil_master
+from .axis import EgressSink, IngressSource, Transfer
+from .scoreboard import Scoreboard
+
+CLOCK_PERIOD_PS = 1740
+SLICES          = 4
+SLICE_PORTS     = PORTS // SLICES
+SWEEP_CYCLES    = 1024
+COMMAND_TIMEOUT = 4000
+OKAY            = 0
+SLVERR          = 2
+
+# Timers long enough that no retry or retention fires unless a test asks for it
+QUIET_TIMEOUT   = 1 << 20
+QUIET_RETENTION = 1 << 20
+
+
+def slice_of(port: int) -> int:
+    return port // SLICE_PORTS
+
+
+def mask_of(ports) -> int:
+    mask = 0
+    for port in ports:
+        mask |= 1 << port
+    return mask
+
+
+def ports_of(mask: int) -> list:
+    return [port for port in range(PORTS) if mask >> port & 1]
+
+
+def packet_filter(opcode=None, group=None, seq=None, direction=None, port=None, multicast=None,
+                  reason=None):
+    """Predicate over egress packets. port is the unicast destination."""
+
+    def match(packet) -> bool:
+        header = packet.header
+        if opcode is not None and header.opcode != opcode:
+            return False
+        if group is not None and header.group != group:
+            return False
+        if seq is not None and header.seq != seq:
+            return False
+        if direction is not None and header.direction != direction:
+            return False
+        if multicast is not None and packet.multicast != multicast:
+            return False
+        if port is not None and (packet.multicast or packet.destination != port):
+            return False
+        if reason is not None and header.nack_reason != reason:
+            return False
+        return True
+    return match
+
+
+class Inr:
+    """One engine with its neighbors: children, parent and control plane."""
+
+    def __init__(self, dut, seed: int | None = None, watchdog: int = 2_000_000):
+        self.dut = dut
+        self.seed = cocotb.RANDOM_SEED if seed is None else seed
+        self.rng = random.Random(self.seed)
+        self.np_rng = np.random.default_rng(self.seed)
+        self.log = logging.getLogger("cocotb.inr")
+        self.model = NodeModel(record=False)
+        self.scoreboard = Scoreboard(self.model, self.log)
+        self.sources = [IngressSource(dut, index, self.rng) for index in range(SLICES)]
+        self.sinks = [EgressSink(dut, index, self.rng, self._on_packet) for index in range(SLICES)]
+        self.cycle = 0
+        self.watchdog = watchdog
+        self.cycle_hooks = []
+        self.fault_log = []
+        self.command_lock = Lock()
+        self.edge = RisingEdge(dut.i_clk)
+        self.axil = None
+        self.loose_counters = set()
+        self.arrivals = {}
+        self.trace = bool(int(os.environ.get("INR_TRACE", "0")))
+        dut.i_rst_n.value = 0
+        for name in ("awvalid", "wvalid", "arvalid"):
+            getattr(dut, f"i_axil_{name}").value = 0
+
+    # --------------------------------------------------------------------------
+    # Clock, reset and start
+    # --------------------------------------------------------------------------
+
+    async def start(self, timeout: int = QUIET_TIMEOUT, retention: int = QUIET_RETENTION,
+                    irq: bool = True):
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_PERIOD_PS, unit="ps").start())
+        self.axil = axil_master(self.dut)
+        self.axil.write_if.log.setLevel(logging.WARNING)
+        self.axil.read_if.log.setLevel(logging.WARNING)
+        cocotb.start_soon(self._run())
+        await self.reset()
+        await self.wait_initialized()
+        await self.configure(timeout=timeout, retention=retention, irq=irq)
+        self.log.info("seed %d", self.seed)
+
+    async def configure(self, timeout=QUIET_TIMEOUT, retention=QUIET_RETENTION, irq=True):
+        if timeout is not None:
+            await self.write(Reg.TIMEOUT, timeout)
+            self.model.write_timer("timeout", timeout)
+        if retention is not None:
+            await self.write(Reg.RETENTION, retention)
+            self.model.write_timer("retention", retention)
+        await self.write(Reg.IRQ_ENABLE, int(irq))
+
+    async def _run(self):
+        while True:
+            await self.edge
+            self.cycle += 1
+            for sink in self.sinks:
+                sink.sample(self.cycle)
+            for source in self.sources:
+                source.sample(self.cycle)
+            for hook in list(self.cycle_hooks):
+                hook(self.cycle)
+            for sink in self.sinks:
+                sink.drive()
+            for source in self.sources:
+                source.drive()
+            if self.cycle >= self.watchdog:
+                raise AssertionError(f"watchdog: test still running after {self.cycle} cycles")
+
+    async def cycles(self, count: int):
+        # One timer for long waits, ending half a cycle before the last edge
+        if count <= 0:
+            return
+        if count > 1:
+            await Timer((count - 1) * CLOCK_PERIOD_PS - CLOCK_PERIOD_PS // 2, "ps")
+        await self.edge
+
+    async def reset(self, length: int = 4):
+        """Hold i_rst_n low for length cycles. Everything in flight is lost."""
+        self.dut.i_rst_n.value = 0
+        for source in self.sources:
+            source.flush()
+        await self.cycles(length)
+        for sink in self.sinks:
+            sink.flush()
+        self.scoreboard.clear()
+        self.arrivals = {}
+        self.model.reset()
+        self.fault_log = []
+        self.dut.i_rst_n.value = 1
+
+    async def wait_initialized(self, timeout: int = 4 * SWEEP_CYCLES):
+        start = self.cycle
+        while not await self.read(Reg.STATUS) & 1:
+            assert self.cycle - start < timeout, "STATUS bit 0 never set after reset"
+            await self.cycles(16)
+
+    def set_gaps(self, on_probability: float):
+        """Probability that an ingress presents its next packet in a given cycle."""
+        for source in self.sources:
+            source.gaps.on_probability = on_probability
+
+    def set_backpressure(self, ready_probability: float):
+        for sink in self.sinks:
+            sink.backpressure.on_probability = ready_probability
+
+    # --------------------------------------------------------------------------
+    # Register access
+    # --------------------------------------------------------------------------
+
+    async def read_raw(self, address: int):
+        response = await self.axil.read(int(address), 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def write_raw(self, address: int, value: int) -> int:
+        response = await self.axil.write(int(address), int(value).to_bytes(4, "little"))
+        return int(response.resp)
+
+    async def read(self, address: int) -> int:
+        value, response = await self.read_raw(address)
+        assert response == OKAY, f"read of {int(address):#x} answered {response}"
+        return value
+
+    async def write(self, address: int, value: int):
+        response = await self.write_raw(address, value)
+        assert response == OKAY, f"write of {int(address):#x} answered {response}"
+
+    async def read_counters(self) -> list:
+        return [await self.read(counter_address(index)) for index in range(COUNTERS)]
+
+    # --------------------------------------------------------------------------
+    # Group commands
+    # --------------------------------------------------------------------------
+
+    async def _command(self, gid: int, command: int) -> int:
+        await self.write(Reg.GRP_ID, gid)
+        await self.write(Reg.GRP_CMD, command)
+        start = self.cycle
+        while True:
+            word = await self.read(Reg.GRP_STATUS)
+            if not word & 1:
+                return word
+            assert self.cycle - start < COMMAND_TIMEOUT, f"group command {Command(command).name} stayed busy"
+
+    async def group_create(self, gid: int, children: int, parent_port: int = 0, root: bool = True,
+                           dtype="fp32", op="sum", quota: int = 0, rank: int = 0):
+        # Raw integer codes pass through, so that invalid ones can be tried
+        dtype = DTYPE_NAMES[dtype] if isinstance(dtype, str) else int(dtype)
+        operator = OPERATOR_NAMES[op] if isinstance(op, str) else int(op)
+        config = GroupConfig(children=children, parent_port=parent_port, rank=rank, root=root,
+                             dtype=dtype, operator=operator, quota=quota)
+        async with self.command_lock:
+            await self.write(Reg.GRP_CHILDREN_LO, children & 0xFFFFFFFF)
+            await self.write(Reg.GRP_CHILDREN_HI, children >> 32)
+            await self.write(Reg.GRP_CONFIG, group_config_word(parent_port, rank, root, dtype, operator))
+            await self.write(Reg.GRP_QUOTA, quota)
+            word = await self._command(gid, Command.CREATE)
+            _, status, _ = group_status_fields(word)
+            self.model.advance(self.cycle)
+            expected = self.model.create(gid, config)
+        assert status == expected, f"create of group {gid} gave status {status}, expected {expected.name}"
+        return CommandStatus(status)
+
+    async def group_query(self, gid: int):
+        async with self.command_lock:
+            word = await self._command(gid, Command.QUERY)
+        _, status, state = group_status_fields(word)
+        assert status == CommandStatus.OK, f"query of group {gid} gave status {status}"
+        return GroupState(state)
+
+    async def group_destroy(self, gid: int, timeout: int | None = None, wait_free: bool = True):
+        """Destroy, then query until FREE unless wait_free is False."""
+        async with self.command_lock:
+            word = await self._command(gid, Command.DESTROY)
+            _, status, _ = group_status_fields(word)
+            self.model.advance(self.cycle)
+            expected = self.model.destroy(gid)
+        assert status == expected, f"destroy of group {gid} gave status {status}, expected {expected.name}"
+        if status == CommandStatus.OK and wait_free:
+            await self.group_destroy_wait(gid, timeout)
+        return CommandStatus(status)
+
+    async def group_destroy_wait(self, gid: int, timeout: int | None = None):
+        # Retention, then the closed period, with margin
+        if timeout is None:
+            timeout = 2 * self.model.retention + SLOT_VISIT_PERIOD + 2 * GROUP_VISIT_PERIOD + 1000
+        start = self.cycle
+        while True:
+            state = await self.group_query(gid)
+            if state == GroupState.FREE:
+                break
+            assert state == GroupState.CLOSING, f"group {gid} went {state.name} while closing"
+            assert self.cycle - start < timeout, f"group {gid} not FREE {timeout} cycles after destroy"
+            await self.cycles(256)
+        problems = self.model.group_freed(gid, self.cycle)
+        assert not problems, "; ".join(problems)
+
+    def config_of(self, gid: int) -> GroupConfig:
+        group = self.model.groups.get(gid)
+        if group is None:
+            return GroupConfig(children=0)
+        return group.config
+
+    # --------------------------------------------------------------------------
+    # Ingress traffic
+    # --------------------------------------------------------------------------
+
+    def _on_start(self, transfer, cycle):
+        transfer.outcome = self.model.receive(transfer.frame, now=cycle)
+        if self.trace:
+            header = Header.decode(transfer.frame.header_bytes())
+            head = transfer.frame.kept_bytes()[32:48].hex()
+            self.log.info("ingress: %s payload %s at cycle %d, model %s", header.describe(), head, cycle,
+                          transfer.outcome)
+
+    def _on_end(self, transfer, cycle):
+        transfer.finished.set()
+
+    def queue(self, ingress: int, frame: Frame, hold: bool = False) -> Transfer:
+        transfer = Transfer(frame, on_start=self._on_start, on_end=self._on_end, hold_first=hold)
+        transfer.finished = Event()
+        transfer.outcome = None
+        self.sources[ingress].send(transfer)
+        return transfer
+
+    async def send(self, ingress: int, frame: Frame, wait: bool = True, timeout: int = 20_000):
+        transfer = self.queue(ingress, frame)
+        if wait:
+            await self.wait_transfer(transfer, timeout)
+        return transfer
+
+    async def wait_transfer(self, transfer, timeout: int = 20_000):
+        try:
+            await with_timeout(transfer.finished.wait(), timeout * CLOCK_PERIOD_PS, "ps")
+        except SimTimeoutError:
+            raise AssertionError(f"ingress did not take a packet within {timeout} cycles: "
+                                 f"{Header.decode(transfer.frame.header_bytes()).describe()}")
+
+    def element_type(self, gid: int, data, dtype=None) -> DType:
+        if dtype is not None:
+            return DTYPE_NAMES[dtype] if isinstance(dtype, str) else DType(dtype)
+        group_type = self.config_of(gid).dtype
+        data = np.asarray(data)
+        if data.dtype == NUMPY_TYPE[group_type]:
+            return group_type
+        if data.dtype == np.float32 or data.dtype == np.int32:
+            return accumulation_type(group_type)
+        return group_type
+
+    def contribution_frame(self, port: int, gid: int, seq: int, data, dtype=None, **fields) -> Frame:
+        dtype = self.element_type(gid, data, dtype)
+        config = self.config_of(gid)
+        header = Header(opcode=Opcode.CONTRIBUTION, dtype=dtype, operator=config.operator,
+                        direction=Direction.UP, group=gid, seq=seq, rank=port, count=len(data))
+        header = header.with_fields(**fields)
+        return build_frame(header, to_bytes(data, dtype))
+
+    async def contribute(self, port: int, gid: int, seq: int, data, dtype=None, wait=True, **fields):
+        frame = self.contribution_frame(port, gid, seq, data, dtype, **fields)
+        return await self.send(slice_of(port), frame, wait)
+
+    def control_frame(self, opcode, gid: int, seq: int, rank: int, direction, reason=NackReason.NONE,
+                      **fields) -> Frame:
+        config = self.config_of(gid)
+        header = Header(opcode=opcode, dtype=config.dtype, operator=config.operator, direction=direction,
+                        group=gid, seq=seq, rank=rank, count=0, nack_reason=reason)
+        return build_frame(header.with_fields(**fields))
+
+    @staticmethod
+    def truncated(frame: Frame, length: int) -> Frame:
+        """The first length bytes of a packet."""
+        return Frame.from_bytes(frame.kept_bytes()[:length])
+
+    @staticmethod
+    def extended(frame: Frame, extra: int) -> Frame:
+        """A packet with extra bytes after its end."""
+        return Frame.from_bytes(frame.kept_bytes() + bytes(range(extra)))
+
+    # --------------------------------------------------------------------------
+    # Playing the parent
+    # --------------------------------------------------------------------------
+
+    async def expect_up(self, gid: int, seq: int, timeout: int = 20_000):
+        """Wait for the upward partial and return its elements."""
+        packet = await self.wait_packet(packet_filter(Opcode.CONTRIBUTION, gid, seq, Direction.UP),
+                                        timeout, f"upward partial of group {gid} seq {seq}",
+                                        key=(Opcode.CONTRIBUTION, gid, seq))
+        dtype = DType(packet.header.dtype)
+        return from_bytes(packet.payload, dtype, packet.header.count)
+
+    async def parent_result(self, gid: int, seq: int, data, flags: int = 0, dtype=None, wait=True):
+        config = self.config_of(gid)
+        dtype = config.dtype if dtype is None else dtype
+        header = Header(opcode=Opcode.RESULT, dtype=dtype, operator=config.operator,
+                        direction=Direction.DOWN, group=gid, seq=seq, rank=0, flags=flags,
+                        count=len(data))
+        frame = build_frame(header, to_bytes(data, dtype))
+        return await self.send(slice_of(config.parent_port), frame, wait)
+
+    async def parent_control(self, opcode, gid: int, seq: int, reason=NackReason.NONE, wait=True):
+        config = self.config_of(gid)
+        frame = self.control_frame(opcode, gid, seq, 0, Direction.DOWN, reason)
+        return await self.send(slice_of(config.parent_port), frame, wait)
+
+    async def child_abort(self, port: int, gid: int, seq: int, wait=True):
+        frame = self.control_frame(Opcode.ABORT, gid, seq, port, Direction.UP)
+        return await self.send(slice_of(port), frame, wait)
+
+    # --------------------------------------------------------------------------
+    # Egress traffic
+    # --------------------------------------------------------------------------
+
+    def _on_packet(self, packet):
+        if self.trace:
+            head = packet.payload[:16].hex()
+            self.log.info("egress: %s payload %s", packet.describe(), head)
+        key = (packet.header.opcode, packet.header.group, packet.header.seq)
+        self.arrivals.setdefault(key, []).append(packet)
+        self.scoreboard.add_packet(packet)
+
+    async def wait_packet(self, predicate, timeout: int = 20_000, what: str = "packet", key=None):
+        """Wait for an egress packet that satisfies predicate, seen before or later.
+
+        key (opcode, group, seq) narrows the search of packets already seen.
+        """
+        seen = self.scoreboard.history if key is None else self.arrivals.get(key, [])
+        for packet in seen:
+            if predicate(packet):
+                return packet
+        found = []
+        event = Event()
+
+        def listener(packet):
+            if not found and predicate(packet):
+                found.append(packet)
+                event.set()
+        self.scoreboard.listeners.append(listener)
+        try:
+            await with_timeout(event.wait(), timeout * CLOCK_PERIOD_PS, "ps")
+        except SimTimeoutError:
+            raise AssertionError(f"no {what} within {timeout} cycles (cycle {self.cycle})")
+        finally:
+            self.scoreboard.listeners.remove(listener)
+        return found[0]
+
+    def forget(self, opcode, gid: int, seq: int):
+        """Drop remembered packets of one operation, before its sequence number comes round again."""
+        self.arrivals.pop((opcode, gid, seq), None)
+
+    async def wait_multicast(self, gid: int, seq: int, timeout: int = 20_000):
+        return await self.wait_packet(packet_filter(Opcode.RESULT, gid, seq, Direction.DOWN, multicast=True),
+                                      timeout, f"multicast of group {gid} seq {seq}",
+                                      key=(Opcode.RESULT, gid, seq))
+
+    async def wait_nack(self, gid: int, seq: int, port: int, reason, timeout: int = 5_000):
+        return await self.wait_packet(packet_filter(Opcode.NACK, gid, seq, port=port, reason=reason),
+                                      timeout, f"NACK {NackReason(reason).name} of group {gid} seq {seq}",
+                                      key=(Opcode.NACK, gid, seq))
+
+    async def wait_replay(self, gid: int, seq: int, port: int, timeout: int = 20_000):
+        return await self.wait_packet(packet_filter(Opcode.RESULT, gid, seq, port=port),
+                                      timeout, f"replay of group {gid} seq {seq} to port {port}",
+                                      key=(Opcode.RESULT, gid, seq))
+
+    async def wait_abort(self, gid: int, seq: int, direction=Direction.DOWN, port=None,
+                         timeout: int = 20_000):
+        return await self.wait_packet(packet_filter(Opcode.ABORT, gid, seq, direction, port=port),
+                                      timeout, f"ABORT of group {gid} seq {seq}",
+                                      key=(Opcode.ABORT, gid, seq))
+
+    async def wait_retransmit_request(self, gid: int, seq: int, timeout: int = 20_000):
+        return await self.wait_packet(packet_filter(Opcode.RETX_REQUEST, gid, seq),
+                                      timeout, f"retransmit request of group {gid} seq {seq}",
+                                      key=(Opcode.RETX_REQUEST, gid, seq))
+
+    async def wait_idle(self, timeout: int = 10_000):
+        """Wait until every ingress is empty and every expected packet is out."""
+        start = self.cycle
+        while any(source.busy for source in self.sources) or self.scoreboard.pending:
+            if self.cycle - start > timeout:
+                break
+            await self.cycles(8)
+
+    # --------------------------------------------------------------------------
+    # Faults and counters
+    # --------------------------------------------------------------------------
+
+    async def faults(self, timeout: int = 2_000) -> list:
+        """Wait for the interrupt, then read and pop every fault record."""
+        start = self.cycle
+        while not int(self.dut.o_irq.value):
+            if self.cycle - start >= timeout:
+                return []
+            await self.edge
+        records = []
+        while True:
+            head = await self.read(Reg.FAULT_HEAD0)
+            if not head >> 31:
+                break
+            second = await self.read(Reg.FAULT_HEAD1)
+            third = await self.read(Reg.FAULT_HEAD2)
+            await self.write(Reg.FAULT_POP, 1)
+            record = (head >> 24 & 0x1F, head & 0x3FF, second & 0xFFFF, second >> 16 & 0x1FF, third & 0x3F)
+            records.append(record)
+            assert len(records) <= 64 + 4 * SLICES, "fault queue never empties"
+        self.fault_log += records
+        return records
+
+    def fault_problems(self) -> list:
+        remaining = list(self.fault_log)
+        problems = []
+        wanted = sorted(self.model.faults, key=lambda record: [record.group, record.seq, record.rank].count(None))
+        for record in wanted:
+            for seen in remaining:
+                if record.matches(*seen):
+                    remaining.remove(seen)
+                    break
+            else:
+                problems.append(f"missing fault record {record.describe()}")
+        for kind, group, seq, slot, rank in remaining:
+            try:
+                name = FaultKind(kind).name
+            except ValueError:
+                name = f"kind {kind}"
+            problems.append(f"unexpected fault record {name} group {group} seq {seq} slot {slot} rank {rank}")
+        return problems
+
+    async def check_faults(self):
+        await self.faults(timeout=500)
+        problems = self.fault_problems()
+        assert not problems, "; ".join(problems)
+        assert not int(self.dut.o_irq.value), "o_irq high with the fault queue drained"
+        self.fault_log = []
+        self.model.faults = []
+
+    async def counter_problems(self) -> list:
+        seen = await self.read_counters()
+        problems = []
+        for index in range(COUNTERS):
+            if index in self.loose_counters:
+                continue
+            if seen[index] != int(self.model.counters[index]):
+                problems.append(f"counter {Counter(index).name} is {seen[index]}, "
+                                f"expected {int(self.model.counters[index])}")
+        overflow = await self.read(Reg.FAULT_OVERFLOW)
+        if overflow:
+            problems.append(f"FAULT_OVERFLOW is {overflow}")
+        return problems
+
+    async def finish(self, drain: int = 10_000, quiet: int = 300):
+        """End of test: every packet, fault record and counter as the model says."""
+        await self.wait_idle(drain)
+        await self.cycles(quiet)
+        problems = self.scoreboard.report()
+        for sink in self.sinks:
+            problems += sink.protocol_errors
+        await self.faults(timeout=200)
+        problems += self.fault_problems()
+        problems += await self.counter_problems()
+        for when, what in self.model.ambiguous:
+            self.log.warning("stimulus near a timer deadline at cycle %d: %s", when, what)
+        for problem in problems:
+            self.log.error(problem)
+        assert not problems, f"{len(problems)} problems, first: {problems[0]}"

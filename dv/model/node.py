@@ -1,0 +1,797 @@
+# ==============================================================================
+# node.py : transaction-level model of one tree node
+# ==============================================================================
+
+from dataclasses import dataclass, field
+from enum import Enum
+
+import numpy as np
+
+from .numeric import (ELEMENT_BYTES, ElementCheck, Reduction, accumulation_type,
+                      widen)
+from .packet import (DATA_OPCODES, FAULT_COUNTER, GROUP_VISIT_PERIOD, GROUPS,
+                     HEADER_BYTES, MAX_ELEMENTS, PORTS, SERIAL_HALF,
+                     SEQUENCE_RANGE, SLOT_VISIT_PERIOD, SLOTS, TIMER_MINIMUM,
+                     WINDOW, COUNTERS, CommandStatus, Counter, DType,
+                     Direction, FaultKind, Frame, GroupState, Header,
+                     NackReason, Opcode, Operator)
+
+# Cycles between a first beat and its header reaching the event pipeline
+EVENT_SLACK = 64
+
+
+class State(Enum):
+    IDLE     = "IDLE"
+    COLLECT  = "COLLECT"
+    UPWAIT   = "UPWAIT"
+    RETAIN   = "RETAIN"
+    ABORTED  = "ABORTED"
+    RELEASED = "RELEASED"
+
+
+SLOT_STATES = (State.COLLECT, State.UPWAIT, State.RETAIN)
+
+
+@dataclass
+class GroupConfig:
+    children: int
+    parent_port: int = 0
+    rank: int = 0
+    root: bool = True
+    dtype: DType = DType.FP32
+    operator: Operator = Operator.SUM
+    quota: int = 0
+
+
+@dataclass
+class FaultRecord:
+    """Expected fault record. None marks a field the model leaves free."""
+
+    kind: FaultKind
+    group: int | None = None
+    seq: int | None = None
+    slot: int | None = None
+    rank: int | None = None
+
+    def matches(self, kind, group, seq, slot, rank) -> bool:
+        return (kind == self.kind
+                and self.group in (None, group)
+                and self.seq in (None, seq)
+                and self.slot in (None, slot)
+                and self.rank in (None, rank))
+
+    def describe(self) -> str:
+        return (f"{FaultKind(self.kind).name} group {self.group} seq {self.seq} "
+                f"slot {self.slot} rank {self.rank}")
+
+
+@dataclass
+class Outcome:
+    action: str
+    fault: FaultKind | None = None
+
+
+# ------------------------------------------------------------------------------
+# Expected egress packet
+# ------------------------------------------------------------------------------
+
+
+@dataclass(eq=False)
+class Expected:
+    kind: str
+    header: Header
+    destination: int
+    multicast: bool
+    payload: ElementCheck | None = None
+    discard: bool = False
+    any_form: bool = False
+    same_as: "Expected | None" = None
+    on_sent: object = None
+    packet: object = None
+
+    def destinations(self) -> frozenset:
+        if self.multicast:
+            return frozenset(port for port in range(PORTS) if self.destination >> port & 1)
+        return frozenset([self.destination])
+
+    def key(self):
+        header = self.header
+        return (header.opcode, header.direction, header.group, header.seq, self.destinations())
+
+    def accepts_form(self, packet) -> bool:
+        if self.any_form:
+            return packet.destinations() == self.destinations()
+        if packet.multicast != self.multicast:
+            return False
+        return packet.destinations() == self.destinations()
+
+    def check(self, packet) -> list:
+        errors = list(packet.errors)
+        want = self.header
+        seen = packet.header
+        if not seen.crc_ok():
+            errors.append("header CRC wrong")
+        for name in ("opcode", "dtype", "operator", "direction", "group", "seq", "rank",
+                     "count", "nack_reason"):
+            if getattr(seen, name) != getattr(want, name):
+                errors.append(f"{name} {getattr(seen, name)}, expected {getattr(want, name)}")
+        flags = want.flags
+        free = 0
+        if self.payload is not None:
+            free = self.payload.free_flags
+            if self.payload.flags is None:
+                flags = None
+        if flags is not None and (seen.flags ^ flags) & ~free:
+            errors.append(f"flags {seen.flags:#x}, expected {flags:#x}")
+        if seen.reserved != bytes(len(seen.reserved)) or seen.reserved_bits:
+            errors.append("reserved header bits not zero")
+        if not packet.multicast and packet.destination >> 6:
+            errors.append(f"unicast TUSER {packet.destination:#x} has bits above 5 set")
+        if not self.accepts_form(packet):
+            errors.append(f"TUSER destination {packet.destination:#x} multicast {int(packet.multicast)}, "
+                          f"expected {self.destination:#x} multicast {int(self.multicast)}")
+        if packet.discard != self.discard:
+            errors.append(f"discard {int(packet.discard)}, expected {int(self.discard)}")
+
+        length = HEADER_BYTES
+        if self.payload is not None:
+            length += self.payload.count * ELEMENT_BYTES[self.payload.dtype]
+        if len(packet.raw) != length:
+            errors.append(f"{len(packet.raw)} bytes, expected {length}")
+        elif self.payload is not None and not self.discard:
+            errors += self.payload.check(packet.payload)
+            reference = self.same_as.packet if self.same_as is not None else None
+            if reference is not None and not reference.discard:
+                if reference.payload != packet.payload:
+                    errors.append(f"payload differs from the {self.same_as.kind} sent before")
+                if reference.header.flags != seen.flags and self.header.direction == Direction.DOWN:
+                    errors.append(f"flags differ from the {self.same_as.kind} sent before")
+        return errors
+
+    def describe(self) -> str:
+        where = f"bitmap {self.destination:#018x}" if self.multicast else f"port {self.destination}"
+        return f"{self.kind}: {self.header.describe()} to {where}"
+
+
+# ------------------------------------------------------------------------------
+# Window entry and group
+# ------------------------------------------------------------------------------
+
+
+@dataclass
+class Entry:
+    seq: int
+    state: State = State.IDLE
+    has_slot: bool = False
+    bitmap: int = 0
+    count: int = 0
+    data_complete: bool = False
+    flags: int = 0
+    poisoned_input: bool = False
+    opened_below: bool = False
+    inputs: list = field(default_factory=list)
+    senders: list = field(default_factory=list)
+    reduction: Reduction | None = None
+    phase_packet: Expected | None = None
+    result_raw: bytes = b""
+    result_dtype: DType = DType.FP32
+    retain_time: int = 0
+
+
+@dataclass
+class Group:
+    gid: int
+    config: GroupConfig
+    state: GroupState = GroupState.ACTIVE
+    base: int = 0
+    entries: list = field(default_factory=list)
+    used: int = 0
+    closed: bool = False
+    closed_time: int = 0
+    destroy_time: int = 0
+    deadline: int | None = None
+
+    def __post_init__(self):
+        self.entries = [Entry(seq=index) for index in range(WINDOW)]
+
+    def distance(self, seq: int) -> int:
+        return (seq - self.base) % SEQUENCE_RANGE
+
+    def entry(self, seq: int):
+        if self.distance(seq) < WINDOW:
+            return self.entries[seq % WINDOW]
+        return None
+
+
+# ------------------------------------------------------------------------------
+# Node
+# ------------------------------------------------------------------------------
+
+
+class NodeModel:
+    def __init__(self, record: bool = True):
+        self.listeners = []
+        self.record = record
+        self.reset()
+
+    def reset(self):
+        self.groups = {}
+        self.counters = np.zeros(COUNTERS, dtype=np.int64)
+        self.faults = []
+        self.expected = []
+        self.ambiguous = []
+        self.now = 0
+        self.timeout = 4096
+        self.retries = 3
+        self.retention = 16384
+
+    # --------------------------------------------------------------------------
+    # Registers
+    # --------------------------------------------------------------------------
+
+    def write_timer(self, name: str, value: int) -> int:
+        stored = max(value, TIMER_MINIMUM) if name in ("timeout", "retention") else value & 0xF
+        setattr(self, name, stored)
+        return stored
+
+    # --------------------------------------------------------------------------
+    # Slot pool
+    # --------------------------------------------------------------------------
+
+    def live_groups(self):
+        return [group for group in self.groups.values() if group.state != GroupState.FREE]
+
+    def unreserved(self) -> int:
+        return SLOTS - sum(max(group.used, group.config.quota) for group in self.live_groups())
+
+    def slots_in_use(self) -> int:
+        return sum(group.used for group in self.live_groups())
+
+    def _allocate(self, group: Group) -> bool:
+        if group.used < group.config.quota or self.unreserved() > 0:
+            group.used += 1
+            return True
+        return False
+
+    def _free_slot(self, group: Group, entry: Entry):
+        if entry.has_slot:
+            entry.has_slot = False
+            group.used -= 1
+
+    # --------------------------------------------------------------------------
+    # Group commands
+    # --------------------------------------------------------------------------
+
+    def create(self, gid: int, config: GroupConfig) -> CommandStatus:
+        group = self.groups.get(gid)
+        if group is not None and group.state == GroupState.ACTIVE:
+            return CommandStatus.EXISTS
+        if group is not None and group.state == GroupState.CLOSING:
+            return CommandStatus.CLOSING
+        if config.children == 0 or config.dtype > DType.INT32 or config.operator > Operator.MAX:
+            return CommandStatus.BAD_CONFIG
+        if config.quota > self.unreserved():
+            return CommandStatus.NO_QUOTA
+        self.groups[gid] = Group(gid=gid, config=config)
+        return CommandStatus.OK
+
+    def destroy(self, gid: int) -> CommandStatus:
+        group = self.groups.get(gid)
+        if group is None or group.state == GroupState.FREE:
+            return CommandStatus.NOT_FOUND
+        if group.state == GroupState.CLOSING:
+            return CommandStatus.CLOSING
+        group.state = GroupState.CLOSING
+        group.destroy_time = self.now
+        self._check_closed(group)
+        return CommandStatus.OK
+
+    def query(self, gid: int) -> GroupState:
+        group = self.groups.get(gid)
+        return GroupState.FREE if group is None else group.state
+
+    def group_freed(self, gid: int, now: int) -> list:
+        """The design reports the group FREE. Returns a list of objections."""
+        self.advance(now)
+        group = self.groups.get(gid)
+        if group is None or group.state == GroupState.FREE:
+            return []
+        if group.state != GroupState.CLOSING:
+            return [f"group {gid} freed while {group.state.name}"]
+        errors = []
+        earliest = group.destroy_time
+        for entry in group.entries:
+            if entry.state in (State.COLLECT, State.UPWAIT):
+                errors.append(f"group {gid} freed with seq {entry.seq} in {entry.state.name}")
+            if entry.state == State.RETAIN:
+                earliest = max(earliest, entry.retain_time + self.retention - SLOT_VISIT_PERIOD)
+            if entry.state == State.ABORTED and group.deadline is not None:
+                earliest = max(earliest, group.deadline - GROUP_VISIT_PERIOD)
+        if group.closed:
+            earliest = max(earliest, group.closed_time)
+        first_free = earliest + self.retention - GROUP_VISIT_PERIOD
+        if now + EVENT_SLACK < first_free:
+            errors.append(f"group {gid} freed at cycle {now}, before its closed period could end "
+                          f"(cycle {first_free})")
+        for entry in group.entries:
+            if entry.state in SLOT_STATES or entry.state == State.ABORTED:
+                self._release(group, entry, advance=False)
+        group.state = GroupState.FREE
+        return errors
+
+    def _check_closed(self, group: Group, earliest: int | None = None):
+        """Start the closed period. earliest is the first cycle the design may have started it."""
+        if group.state != GroupState.CLOSING or group.closed:
+            return
+        for entry in group.entries:
+            if entry.has_slot or entry.state == State.ABORTED:
+                return
+        group.closed = True
+        group.closed_time = self.now if earliest is None else earliest
+        group.deadline = self.now + self.retention
+
+    # --------------------------------------------------------------------------
+    # Timers
+    # --------------------------------------------------------------------------
+
+    def advance(self, now: int):
+        """Apply every release whose deadline has surely fired by now."""
+        self.now = max(self.now, now)
+        for group in self.live_groups():
+            for entry in group.entries:
+                if entry.state == State.RETAIN and entry.retain_time + self.retention + EVENT_SLACK <= self.now:
+                    self._release(group, entry,
+                                  earliest=entry.retain_time + self.retention - SLOT_VISIT_PERIOD)
+            if group.deadline is not None and group.deadline + EVENT_SLACK <= self.now:
+                self._group_deadline(group)
+
+    def _group_deadline(self, group: Group):
+        earliest = group.deadline - GROUP_VISIT_PERIOD
+        group.deadline = None
+        for entry in group.entries:
+            if entry.state == State.ABORTED:
+                self._release(group, entry, earliest=earliest)
+        base = group.entries[group.base % WINDOW]
+        if base.state == State.IDLE and any(entry.opened_below for entry in group.entries):
+            self._release(group, base, earliest=earliest)
+        if group.state == GroupState.CLOSING and group.closed:
+            if self.now >= group.closed_time + self.retention:
+                group.state = GroupState.FREE
+        self._check_closed(group)
+
+    def _near_deadline(self, group: Group, entry) -> bool:
+        if entry is not None and entry.state == State.RETAIN:
+            if entry.retain_time + self.retention - SLOT_VISIT_PERIOD - EVENT_SLACK <= self.now:
+                return True
+        if group.deadline is not None and group.deadline - GROUP_VISIT_PERIOD - EVENT_SLACK <= self.now:
+            return entry is None or entry.state in (State.ABORTED, State.IDLE) or group.closed
+        return False
+
+    def retention_expired(self, gid: int, seq: int):
+        group = self.groups[gid]
+        entry = group.entry(seq)
+        if entry is not None and entry.state == State.RETAIN:
+            self._release(group, entry)
+
+    def retry(self, gid: int, seq: int):
+        """A retry deadline of an open operation fires."""
+        group = self.groups[gid]
+        entry = group.entry(seq)
+        if entry is None:
+            return
+        if entry.state == State.COLLECT:
+            missing = group.config.children & ~entry.bitmap
+            self._emit(self._control(group, entry.seq, Opcode.RETX_REQUEST, Direction.DOWN,
+                                     missing, multicast=True, kind="retx", any_form=True))
+            self.counters[Counter.RETX_REQUESTS] += 1
+        elif entry.state == State.UPWAIT and entry.data_complete:
+            self._emit_resend(group, entry)
+
+    def abort_timeout(self, gid: int, seq: int):
+        group = self.groups[gid]
+        entry = group.entry(seq)
+        if entry is not None and entry.state in (State.COLLECT, State.UPWAIT):
+            self._abort(group, entry, up=True, kind=FaultKind.ABORT_TIMEOUT)
+
+    # --------------------------------------------------------------------------
+    # Output helpers
+    # --------------------------------------------------------------------------
+
+    def _emit(self, expected: Expected):
+        if expected.discard:
+            self.counters[Counter.DISCARDS] += 1
+        if self.record:
+            self.expected.append(expected)
+        for listener in self.listeners:
+            listener(expected)
+
+    def _fault(self, kind, group=None, seq=None, rank=None):
+        self.faults.append(FaultRecord(kind=kind, group=group, seq=seq, rank=rank))
+        if kind in FAULT_COUNTER:
+            self.counters[FAULT_COUNTER[kind]] += 1
+
+    def _downward_rank(self, group: Group) -> int:
+        return 0 if group.config.root else group.config.rank
+
+    def _control(self, group, seq, opcode, direction, destination, multicast, kind,
+                 reason=NackReason.NONE, any_form=False) -> Expected:
+        rank = group.config.rank if direction == Direction.UP else self._downward_rank(group)
+        header = Header(opcode=opcode, dtype=group.config.dtype, operator=group.config.operator,
+                        direction=direction, group=group.gid, seq=seq, rank=rank, flags=0,
+                        count=0, nack_reason=reason)
+        return Expected(kind=kind, header=header, destination=destination, multicast=multicast,
+                        any_form=any_form)
+
+    def _sender_port(self, group: Group, header: Header) -> int:
+        if header.direction == Direction.DOWN:
+            return group.config.parent_port
+        return header.rank
+
+    def _nack(self, group, header, reason):
+        back = Direction.UP if header.direction == Direction.DOWN else Direction.DOWN
+        self._emit(self._control(group, header.seq, Opcode.NACK, back,
+                                 self._sender_port(group, header),
+                                 multicast=False, kind="nack", reason=reason))
+        counter = {NackReason.NO_SLOT: Counter.NACK_NO_SLOT,
+                   NackReason.WINDOW: Counter.NACK_WINDOW,
+                   NackReason.STALE: Counter.NACK_STALE}[reason]
+        self.counters[counter] += 1
+        if reason == NackReason.STALE:
+            self._fault(FaultKind.STALE, group.gid, header.seq, header.rank)
+
+    def _data(self, group, entry, kind, direction, destination, multicast, payload, flags,
+              discard=False, same_as=None, on_sent=None) -> Expected:
+        if direction == Direction.UP:
+            dtype, rank = accumulation_type(group.config.dtype), group.config.rank
+        else:
+            dtype, rank = group.config.dtype, self._downward_rank(group)
+        header = Header(opcode=Opcode.CONTRIBUTION if direction == Direction.UP else Opcode.RESULT,
+                        dtype=dtype, operator=group.config.operator, direction=direction,
+                        group=group.gid, seq=entry.seq, rank=rank, flags=flags,
+                        count=entry.count)
+        return Expected(kind=kind, header=header, destination=destination, multicast=multicast,
+                        payload=payload, discard=discard, same_as=same_as, on_sent=on_sent)
+
+    # --------------------------------------------------------------------------
+    # Operation transitions
+    # --------------------------------------------------------------------------
+
+    def _release(self, group: Group, entry: Entry, advance: bool = True, earliest: int | None = None):
+        self._free_slot(group, entry)
+        entry.state = State.RELEASED
+        if advance:
+            self._advance_base(group)
+        self._check_closed(group, earliest)
+
+    def _advance_base(self, group: Group):
+        while group.entries[group.base % WINDOW].state == State.RELEASED:
+            index = group.base % WINDOW
+            group.entries[index] = Entry(seq=(group.base + WINDOW) % SEQUENCE_RANGE)
+            group.base = (group.base + 1) % SEQUENCE_RANGE
+
+    def _abort(self, group: Group, entry: Entry, up: bool, kind: FaultKind, rank=None):
+        children = group.config.children
+        self._emit(self._control(group, entry.seq, Opcode.ABORT, Direction.DOWN, children,
+                                 multicast=True, kind="abort_down"))
+        if up and not group.config.root:
+            self._emit(self._control(group, entry.seq, Opcode.ABORT, Direction.UP,
+                                     group.config.parent_port, multicast=False, kind="abort_up"))
+        self._fault(kind, group.gid, entry.seq, rank)
+        self.counters[Counter.ABORTS] += 1
+        self._free_slot(group, entry)
+        entry.state = State.ABORTED
+        entry.bitmap = 0
+        entry.phase_packet = None
+        group.deadline = self.now + self.retention
+        self._check_closed(group)
+
+    def _complete(self, group: Group, entry: Entry):
+        entry.reduction = Reduction(group.config.operator, group.config.dtype, entry.inputs)
+        entry.data_complete = False
+        if group.config.root:
+            final = entry.reduction.final()
+            entry.state = State.RETAIN
+            entry.flags = final.flags or 0
+            entry.retain_time = self.now
+            entry.phase_packet = self._data(group, entry, "root_multicast", Direction.DOWN,
+                                            group.config.children, True, final, entry.flags,
+                                            discard=entry.poisoned_input,
+                                            on_sent=self._sent_callback(group, entry))
+        else:
+            entry.state = State.UPWAIT
+            entry.phase_packet = self._data(group, entry, "partial", Direction.UP,
+                                            group.config.parent_port, False,
+                                            entry.reduction.partial(), 0,
+                                            discard=entry.poisoned_input,
+                                            on_sent=self._sent_callback(group, entry))
+        self._emit(entry.phase_packet)
+
+        older = group.entry((entry.seq - 4) % SEQUENCE_RANGE)
+        if older is not None and older.state in (State.RETAIN, State.ABORTED, State.IDLE):
+            self._release(group, older)
+
+    def _sent_callback(self, group: Group, entry: Entry):
+        seq = entry.seq
+        phase = entry.state
+
+        def sent(discard: bool):
+            self.send_finished(group.gid, seq, phase, discard)
+        return sent
+
+    def send_finished(self, gid: int, seq: int, phase: State, discard: bool):
+        """The send that ends a phase has left the egress."""
+        group = self.groups.get(gid)
+        if group is None:
+            return
+        entry = group.entry(seq)
+        if entry is None or entry.state != phase:
+            return
+        if discard:
+            self._abort(group, entry, up=phase != State.RETAIN, kind=FaultKind.POISON)
+            return
+        entry.data_complete = True
+
+    def _opened_below(self, group: Group, entry: Entry):
+        """A child's packet opened an entry past an IDLE base, so the base may be stuck."""
+        entry.opened_below = True
+        base = group.entries[group.base % WINDOW]
+        if entry is not base and base.state == State.IDLE:
+            group.deadline = self.now + self.retention
+
+    def _emit_resend(self, group: Group, entry: Entry):
+        partial = entry.phase_packet
+        self._emit(self._data(group, entry, "resend", Direction.UP, group.config.parent_port, False,
+                              partial.payload, 0, same_as=partial))
+        self.counters[Counter.RESENDS] += 1
+
+    def _replay(self, group: Group, entry: Entry, port: int):
+        multicast = entry.phase_packet
+        self._emit(self._data(group, entry, "replay", Direction.DOWN, port, False,
+                              multicast.payload, entry.flags, same_as=multicast))
+        self.counters[Counter.REPLAYS] += 1
+
+    # --------------------------------------------------------------------------
+    # Ingress checks
+    # --------------------------------------------------------------------------
+
+    def _ingress_check(self, frame: Frame, header: Header):
+        if not frame.first_beat_ok():
+            return FaultKind.HDR_LENGTH
+        if not header.crc_ok():
+            return FaultKind.HDR_CRC
+        if not Opcode.CONTRIBUTION <= header.opcode <= Opcode.NACK:
+            return FaultKind.HDR_OPCODE
+        if header.group >= GROUPS or header.rank >= PORTS:
+            return FaultKind.HDR_MEMBERSHIP
+        if header.opcode in DATA_OPCODES:
+            if header.dtype > DType.INT32:
+                return FaultKind.HDR_TYPE
+            if header.operator > Operator.MAX:
+                return FaultKind.HDR_OPERATOR
+            if not 1 <= header.count <= MAX_ELEMENTS:
+                return FaultKind.HDR_COUNT
+        return None
+
+    def _context_check(self, group, header: Header, entry):
+        if group is None or group.state == GroupState.FREE:
+            return FaultKind.HDR_MEMBERSHIP
+        config = group.config
+        if header.direction == Direction.UP and not config.children >> header.rank & 1:
+            return FaultKind.HDR_MEMBERSHIP
+        if header.direction == Direction.DOWN and config.root:
+            return FaultKind.HDR_MEMBERSHIP
+        if header.opcode in DATA_OPCODES:
+            if header.dtype not in (config.dtype, accumulation_type(config.dtype)):
+                return FaultKind.HDR_TYPE
+            if header.operator != config.operator:
+                return FaultKind.HDR_OPERATOR
+            if entry is not None and entry.has_slot and header.count != entry.count:
+                return FaultKind.COUNT_MISMATCH
+        return None
+
+    # --------------------------------------------------------------------------
+    # Packet handling
+    # --------------------------------------------------------------------------
+
+    def receive(self, frame: Frame, now: int | None = None) -> Outcome:
+        """Handle one ingress packet as of its first accepted beat."""
+        if now is not None:
+            self.advance(now)
+        header = Header.decode(frame.header_bytes())
+        fault = self._ingress_check(frame, header)
+        if fault is not None:
+            self._fault(fault)
+            return Outcome("dropped", fault)
+
+        # A framing error past the first beat cuts the packet there
+        late = frame.late_error()
+        if late is not None:
+            self._fault(FaultKind.HDR_LENGTH)
+            frame = frame.cut(late)
+
+        # Truncation and excess bytes
+        length = len(frame)
+        truncated = False
+        if header.opcode in DATA_OPCODES:
+            needed = HEADER_BYTES + header.count * ELEMENT_BYTES[DType(header.dtype)]
+            truncated = length < needed
+            excess = length > needed
+        else:
+            excess = length > HEADER_BYTES
+        if excess:
+            self.counters[Counter.OVERLENGTH] += 1
+        if truncated:
+            self.counters[Counter.TRUNCATED] += 1
+
+        group = self.groups.get(header.group)
+        entry = group.entry(header.seq) if group is not None else None
+        fault = self._context_check(group, header, entry)
+        if fault is not None:
+            self._fault(fault, header.group, header.seq, header.rank)
+            return Outcome("dropped", fault)
+
+        if self._near_deadline(group, entry):
+            self.ambiguous.append((self.now, header.describe()))
+
+        if group.closed:
+            self._nack(group, header, NackReason.STALE)
+            return Outcome("nack_stale", FaultKind.STALE)
+
+        upward = header.opcode in (Opcode.CONTRIBUTION,)
+        downward = header.opcode in (Opcode.RESULT, Opcode.RETX_REQUEST, Opcode.NACK)
+        if (upward and header.direction != Direction.UP) or (downward and header.direction != Direction.DOWN):
+            return self._unexpected()
+
+        handler = {
+            Opcode.CONTRIBUTION: self._contribution,
+            Opcode.RESULT:       self._result,
+            Opcode.RETX_REQUEST: self._retransmit_request,
+            Opcode.NACK:         self._nack_received,
+            Opcode.ABORT:        self._abort_received,
+        }[Opcode(header.opcode)]
+        return handler(group, header, entry, frame, truncated)
+
+    def _unexpected(self) -> Outcome:
+        self.counters[Counter.UNEXPECTED] += 1
+        return Outcome("unexpected")
+
+    def _payload(self, frame: Frame, header: Header):
+        raw = frame.kept_bytes()[HEADER_BYTES:]
+        size = ELEMENT_BYTES[DType(header.dtype)]
+        raw = raw[:header.count * size].ljust(header.count * size, b"\0")
+        return raw
+
+    def _contribution(self, group, header, entry, frame, truncated) -> Outcome:
+        distance = group.distance(header.seq)
+        if distance >= SERIAL_HALF:
+            self._nack(group, header, NackReason.STALE)
+            return Outcome("nack_stale", FaultKind.STALE)
+        if distance >= WINDOW:
+            self._nack(group, header, NackReason.WINDOW)
+            return Outcome("nack_window")
+
+        bit = 1 << header.rank
+        if entry.state == State.IDLE:
+            if group.state == GroupState.CLOSING:
+                self._nack(group, header, NackReason.STALE)
+                return Outcome("nack_stale", FaultKind.STALE)
+            if not self._allocate(group):
+                self._nack(group, header, NackReason.NO_SLOT)
+                return Outcome("nack_no_slot")
+            entry.has_slot = True
+            entry.state = State.COLLECT
+            self._opened_below(group, entry)
+            entry.count = header.count
+            entry.bitmap = 0
+            entry.inputs = []
+            entry.senders = []
+            entry.poisoned_input = False
+
+        if entry.state == State.COLLECT and not entry.bitmap & bit:
+            return self._accept(group, header, entry, frame, truncated)
+        if entry.state in (State.COLLECT, State.UPWAIT):
+            self.counters[Counter.DUPLICATES] += 1
+            return Outcome("duplicate")
+        if entry.state == State.RETAIN:
+            if not entry.data_complete:
+                self.counters[Counter.DUPLICATES] += 1
+                return Outcome("duplicate")
+            self._replay(group, entry, header.rank)
+            return Outcome("replay")
+        if entry.state == State.ABORTED:
+            self._emit(self._control(group, header.seq, Opcode.ABORT, Direction.DOWN, header.rank,
+                                     multicast=False, kind="abort_child"))
+            return Outcome("abort_to_sender")
+        self._nack(group, header, NackReason.STALE)
+        return Outcome("nack_stale", FaultKind.STALE)
+
+    def _accept(self, group, header, entry, frame, truncated) -> Outcome:
+        raw = self._payload(frame, header)
+        entry.bitmap |= 1 << header.rank
+        entry.inputs.append(widen(raw, DType(header.dtype), header.count))
+        entry.senders.append(header.rank)
+        if truncated:
+            entry.poisoned_input = True
+        action = "accepted"
+        if entry.bitmap == group.config.children:
+            self._complete(group, entry)
+            action = "complete"
+        if truncated:
+            self._truncation_event(group, entry, header)
+        return Outcome(action)
+
+    def _truncation_event(self, group, entry, header):
+        # The poisoned partial may end UPWAIT first, giving POISON instead
+        if entry.state == State.UPWAIT:
+            self.ambiguous.append((self.now, "truncated completing contribution"))
+        if entry.state in (State.COLLECT, State.UPWAIT):
+            self._abort(group, entry, up=True, kind=FaultKind.TRUNCATED)
+        elif entry.state == State.RETAIN:
+            self._fault(FaultKind.TRUNCATED, group.gid, entry.seq)
+
+    def _result(self, group, header, entry, frame, truncated) -> Outcome:
+        if entry is None or entry.state != State.UPWAIT:
+            return self._unexpected()
+        raw = self._payload(frame, header)
+        entry.result_raw = raw
+        entry.result_dtype = DType(header.dtype)
+        entry.flags = header.flags
+        entry.state = State.RETAIN
+        entry.data_complete = False
+        entry.retain_time = self.now
+        stored = ElementCheck.from_raw(raw, header.dtype, header.count, flags=header.flags)
+        entry.phase_packet = self._data(group, entry, "result_multicast", Direction.DOWN,
+                                        group.config.children, True, stored, header.flags,
+                                        discard=truncated,
+                                        on_sent=self._sent_callback(group, entry))
+        self._emit(entry.phase_packet)
+        if truncated:
+            self._truncation_event(group, entry, header)
+        return Outcome("stored")
+
+    def _retransmit_request(self, group, header, entry, frame, truncated) -> Outcome:
+        if entry is None:
+            return self._unexpected()
+        if entry.state == State.UPWAIT and entry.data_complete:
+            self._emit_resend(group, entry)
+            return Outcome("resend")
+        if entry.state == State.IDLE:
+            self._emit(self._control(group, header.seq, Opcode.RETX_REQUEST, Direction.DOWN,
+                                     group.config.children, multicast=True, kind="retx",
+                                     any_form=True))
+            self.counters[Counter.RETX_REQUESTS] += 1
+            return Outcome("forward")
+        return self._unexpected()
+
+    def _nack_received(self, group, header, entry, frame, truncated) -> Outcome:
+        if entry is None or entry.state != State.UPWAIT:
+            return self._unexpected()
+        if header.nack_reason == NackReason.STALE:
+            self._abort(group, entry, up=False, kind=FaultKind.ABORT_RECEIVED)
+            return Outcome("aborted", FaultKind.ABORT_RECEIVED)
+        return Outcome("resend_later")
+
+    def _abort_received(self, group, header, entry, frame, truncated) -> Outcome:
+        if entry is None or entry.state not in (State.IDLE, State.COLLECT, State.UPWAIT):
+            return self._unexpected()
+        from_parent = header.direction == Direction.DOWN
+        opening = entry.state == State.IDLE
+        self._abort(group, entry, up=not from_parent, kind=FaultKind.ABORT_RECEIVED)
+        if opening and not from_parent:
+            self._opened_below(group, entry)
+        return Outcome("aborted", FaultKind.ABORT_RECEIVED)
+
+    # --------------------------------------------------------------------------
+    # Queries for tests
+    # --------------------------------------------------------------------------
+
+    def state_of(self, gid: int, seq: int):
+        group = self.groups.get(gid)
+        if group is None:
+            return None
+        distance = group.distance(seq)
+        if distance >= SERIAL_HALF:
+            return "OLDER"
+        if distance >= WINDOW:
+            return "PAST"
+        return group.entries[seq % WINDOW].state

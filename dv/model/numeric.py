@@ -1,0 +1,362 @@
+# ==============================================================================
+# numeric.py : element formats, reduction and result checks
+# ==============================================================================
+
+import math
+
+import ml_dtypes
+import numpy as np
+
+from .packet import DType, Flag, Operator
+
+# ------------------------------------------------------------------------------
+# Formats
+# ------------------------------------------------------------------------------
+
+ELEMENT_BYTES = {
+    DType.FP32:  4,
+    DType.BF16:  2,
+    DType.FP16:  2,
+    DType.E4M3:  1,
+    DType.E5M2:  1,
+    DType.INT32: 4,
+}
+
+NUMPY_TYPE = {
+    DType.FP32:  np.float32,
+    DType.BF16:  ml_dtypes.bfloat16,
+    DType.FP16:  np.float16,
+    DType.E4M3:  ml_dtypes.float8_e4m3fn,
+    DType.E5M2:  ml_dtypes.float8_e5m2,
+    DType.INT32: np.int32,
+}
+
+BITS_TYPE = {1: np.uint8, 2: np.uint16, 4: np.uint32}
+
+CANONICAL_NAN = {
+    DType.FP32: 0x7FC00000,
+    DType.BF16: 0x7FC0,
+    DType.FP16: 0x7E00,
+    DType.E4M3: 0x7F,
+    DType.E5M2: 0x7E,
+}
+
+LARGEST_FINITE = {
+    DType.FP32: float(np.finfo(np.float32).max),
+    DType.BF16: float(ml_dtypes.finfo(ml_dtypes.bfloat16).max),
+    DType.FP16: float(np.finfo(np.float16).max),
+    DType.E4M3: float(ml_dtypes.finfo(ml_dtypes.float8_e4m3fn).max),
+    DType.E5M2: float(ml_dtypes.finfo(ml_dtypes.float8_e5m2).max),
+}
+
+SATURATING = (DType.E4M3, DType.E5M2)
+NARROW = (DType.BF16, DType.FP16, DType.E4M3, DType.E5M2)
+DTYPE_NAMES = {
+    "fp32": DType.FP32,
+    "bf16": DType.BF16,
+    "fp16": DType.FP16,
+    "e4m3": DType.E4M3,
+    "e5m2": DType.E5M2,
+    "int32": DType.INT32,
+}
+OPERATOR_NAMES = {"sum": Operator.SUM, "min": Operator.MIN, "max": Operator.MAX}
+
+UNIT_ROUNDOFF = 2.0 ** -24
+
+
+def accumulation_type(dtype) -> DType:
+    return DType.INT32 if dtype == DType.INT32 else DType.FP32
+
+
+def is_float(dtype) -> bool:
+    return dtype != DType.INT32
+
+
+def to_bytes(values, dtype) -> bytes:
+    return np.asarray(values).astype(NUMPY_TYPE[dtype]).tobytes()
+
+
+def from_bytes(raw: bytes, dtype, count: int) -> np.ndarray:
+    size = ELEMENT_BYTES[dtype]
+    return np.frombuffer(raw[:count * size], dtype=NUMPY_TYPE[dtype]).copy()
+
+
+def bits_of(values, dtype) -> np.ndarray:
+    size = ELEMENT_BYTES[dtype]
+    return np.asarray(values).astype(NUMPY_TYPE[dtype]).view(BITS_TYPE[size]).astype(np.uint32)
+
+
+def widen(raw: bytes, dtype, count: int) -> np.ndarray:
+    values = from_bytes(raw, dtype, count)
+    if dtype == DType.INT32:
+        return values.astype(np.int32)
+    return values.astype(np.float32)
+
+
+# ------------------------------------------------------------------------------
+# Narrowing
+# ------------------------------------------------------------------------------
+
+
+def narrow(values: np.ndarray, dtype):
+    """Round FP32 values to a narrow type. Returns (bits, flags)."""
+    values = np.asarray(values, dtype=np.float32)
+    if dtype in (DType.FP32, DType.INT32):
+        return bits_of(values, dtype), 0
+    with np.errstate(over="ignore", invalid="ignore"):
+        rounded = values.astype(NUMPY_TYPE[dtype])
+    back = rounded.astype(np.float32)
+    bits = rounded.view(BITS_TYPE[ELEMENT_BYTES[dtype]]).astype(np.uint32)
+    flags = 0
+
+    finite = np.isfinite(values)
+    overflow = finite & ~np.isfinite(back)
+    if dtype in SATURATING and overflow.any():
+        largest = np.where(values < 0, -LARGEST_FINITE[dtype], LARGEST_FINITE[dtype])
+        bits = np.where(overflow, bits_of(largest, dtype), bits)
+        flags |= Flag.SATURATED | Flag.INEXACT
+    elif overflow.any():
+        flags |= Flag.OVERFLOW | Flag.INEXACT
+
+    # E4M3 has no infinity, so an infinite sum saturates as well
+    if dtype == DType.E4M3:
+        infinite = np.isinf(values)
+        if infinite.any():
+            largest = np.where(values < 0, -LARGEST_FINITE[dtype], LARGEST_FINITE[dtype])
+            bits = np.where(infinite, bits_of(largest, dtype), bits)
+            flags |= Flag.SATURATED
+
+    nan = np.isnan(values)
+    if nan.any():
+        bits = np.where(nan, CANONICAL_NAN[dtype], bits)
+        flags |= Flag.INVALID
+
+    if (finite & ~overflow & (back != values)).any():
+        flags |= Flag.INEXACT
+    return bits.astype(np.uint32), int(flags)
+
+
+def round_to_precision(value: float, mantissa_bits: int, minimum_exponent: int) -> float:
+    """Round to nearest even with an unbounded exponent range above."""
+    if value == 0 or not math.isfinite(value):
+        return value
+    exponent = max(math.frexp(abs(value))[1] - 1, minimum_exponent)
+    quantum = math.ldexp(1.0, exponent - mantissa_bits)
+    scaled = value / quantum
+    floor = math.floor(scaled)
+    fraction = scaled - floor
+    if fraction > 0.5 or (fraction == 0.5 and floor % 2 == 1):
+        floor += 1
+    return floor * quantum
+
+
+# ------------------------------------------------------------------------------
+# FP32 helpers
+# ------------------------------------------------------------------------------
+
+
+def fp32_bits(values) -> np.ndarray:
+    return np.asarray(values, dtype=np.float32).view(np.uint32)
+
+
+def fp32_order_key(values: np.ndarray) -> np.ndarray:
+    """Integer key that orders FP32 values with -0 below +0."""
+    bits = fp32_bits(values).astype(np.int64)
+    return np.where(bits >> 31 == 1, -(bits & 0x7FFFFFFF) - 1, bits)
+
+
+def granularity(values: np.ndarray) -> np.ndarray:
+    """Largest power of two that divides each nonzero finite FP32 value."""
+    fraction, exponent = np.frexp(values.astype(np.float64))
+    mantissa = np.abs(fraction * 2.0 ** 24).astype(np.int64)
+    lowest = mantissa & -mantissa
+    return np.ldexp(lowest.astype(np.float64), exponent - 24)
+
+
+def fp32_neighbors(values: np.ndarray, upward: bool) -> np.ndarray:
+    """Round float64 values to FP32 toward +inf or -inf."""
+    nearest = values.astype(np.float32)
+    wide = nearest.astype(np.float64)
+    if upward:
+        return np.where(wide < values, np.nextafter(nearest, np.float32(np.inf)), nearest)
+    return np.where(wide > values, np.nextafter(nearest, np.float32(-np.inf)), nearest)
+
+
+# ------------------------------------------------------------------------------
+# Result checks
+# ------------------------------------------------------------------------------
+
+
+class ElementCheck:
+    """Expected payload of count elements of one type.
+
+    Elements flagged exact must match bit for bit. The others must lie in
+    [low, high] (value order, NaN never allowed there).
+    """
+
+    def __init__(self, dtype, bits, exact, low=None, high=None, flags=None, free_flags=0):
+        self.dtype = DType(dtype)
+        self.bits = np.asarray(bits, dtype=np.uint32)
+        self.exact = np.asarray(exact, dtype=bool)
+        self.low = low
+        self.high = high
+        self.flags = flags
+        self.free_flags = free_flags
+
+    @property
+    def count(self) -> int:
+        return len(self.bits)
+
+    @property
+    def all_exact(self) -> bool:
+        return bool(self.exact.all())
+
+    @classmethod
+    def from_raw(cls, raw: bytes, dtype, count: int, flags=None):
+        bits = from_bytes(raw, dtype, count).view(BITS_TYPE[ELEMENT_BYTES[dtype]]).astype(np.uint32)
+        return cls(dtype, bits, np.ones(count, dtype=bool), flags=flags)
+
+    def check(self, raw: bytes, limit: int = 8) -> list:
+        errors = []
+        size = ELEMENT_BYTES[self.dtype]
+        if len(raw) != self.count * size:
+            return [f"payload is {len(raw)} bytes, expected {self.count * size}"]
+        seen_values = from_bytes(raw, self.dtype, self.count)
+        seen_bits = seen_values.view(BITS_TYPE[size]).astype(np.uint32)
+        wrong = self.exact & (seen_bits != self.bits)
+        if not self.exact.all():
+            loose = ~self.exact
+            as_float = seen_values.astype(np.float64)
+            outside = loose & ~((as_float >= self.low) & (as_float <= self.high))
+            wrong |= outside
+        for index in np.flatnonzero(wrong)[:limit]:
+            if self.exact[index]:
+                errors.append(f"element {index}: {seen_bits[index]:#x}, expected {self.bits[index]:#x}")
+            else:
+                errors.append(f"element {index}: {float(seen_values[index])!r} outside "
+                              f"[{self.low[index]!r}, {self.high[index]!r}]")
+        if wrong.sum() > limit:
+            errors.append(f"{int(wrong.sum())} elements wrong in all")
+        return errors
+
+    def matches(self, raw: bytes) -> bool:
+        return not self.check(raw, limit=1)
+
+
+# ------------------------------------------------------------------------------
+# Reduction
+# ------------------------------------------------------------------------------
+
+
+def _fp32_sum(inputs: np.ndarray):
+    """Sum FP32 rows. Returns arrival-order sum, exact mask, float64 sum and bound."""
+    rows = inputs.shape[0]
+    arrival = inputs[0].copy()
+    with np.errstate(over="ignore", invalid="ignore"):
+        for row in inputs[1:]:
+            arrival = (arrival + row).astype(np.float32)
+    wide = inputs.astype(np.float64)
+    with np.errstate(invalid="ignore", over="ignore"):
+        reference = wide.sum(axis=0)
+        magnitude = np.abs(wide).sum(axis=0)
+    bound = (rows - 1) * UNIT_ROUNDOFF * magnitude
+
+    # Every partial sum is exact when all inputs are multiples of a power of
+    # two q and their magnitudes sum to at most 2^24 q.
+    finite = np.isfinite(wide).all(axis=0)
+    nonzero = (wide != 0) & np.isfinite(wide)
+    step = np.where(nonzero, granularity(np.where(nonzero, wide, 1.0)), np.inf)
+    smallest = step.min(axis=0)
+    small = (magnitude <= smallest * 2.0 ** 24) & (magnitude <= LARGEST_FINITE[DType.FP32])
+    exact = finite & (small | ~nonzero.any(axis=0))
+    if rows == 1:
+        exact = np.ones_like(exact)
+
+    # Special values give a fixed result
+    nan = np.isnan(wide).any(axis=0)
+    positive_infinity = (wide == np.inf).any(axis=0)
+    negative_infinity = (wide == -np.inf).any(axis=0)
+    special = nan | positive_infinity | negative_infinity
+    special_value = np.where(nan | (positive_infinity & negative_infinity), np.float32(np.nan),
+                             np.where(positive_infinity, np.float32(np.inf), np.float32(-np.inf)))
+    arrival = np.where(special, special_value.astype(np.float32), arrival).astype(np.float32)
+    exact = exact | special
+    return arrival, exact, reference, bound
+
+
+def _fp32_extreme(inputs: np.ndarray, operator) -> np.ndarray:
+    keys = fp32_order_key(inputs)
+    pick = keys.argmin(axis=0) if operator == Operator.MIN else keys.argmax(axis=0)
+    result = inputs[pick, np.arange(inputs.shape[1])].astype(np.float32)
+    nan = np.isnan(inputs).any(axis=0)
+    return np.where(nan, np.float32(np.nan), result).astype(np.float32)
+
+
+def _int32_reduce(inputs: np.ndarray, operator) -> np.ndarray:
+    wide = inputs.astype(np.int64)
+    if operator == Operator.SUM:
+        total = wide.sum(axis=0) & 0xFFFFFFFF
+        return total.astype(np.uint32).view(np.int32)
+    if operator == Operator.MIN:
+        return wide.min(axis=0).astype(np.int32)
+    return wide.max(axis=0).astype(np.int32)
+
+
+class Reduction:
+    """Expected partial and final result of one operation."""
+
+    def __init__(self, operator, group_dtype, inputs):
+        self.operator = Operator(operator)
+        self.group_dtype = DType(group_dtype)
+        self.accumulation = accumulation_type(group_dtype)
+        rows = np.stack(inputs)
+        self.count = rows.shape[1]
+        if self.accumulation == DType.INT32:
+            total = _int32_reduce(rows.astype(np.int32), self.operator)
+            self.value = total
+            self.exact = np.ones(self.count, dtype=bool)
+            self.low = self.high = None
+        elif self.operator == Operator.SUM:
+            total, exact, reference, bound = _fp32_sum(rows.astype(np.float32))
+            self.value = total
+            self.exact = exact
+            with np.errstate(invalid="ignore"):
+                self.low = reference - bound
+                self.high = reference + bound
+        else:
+            self.value = _fp32_extreme(rows.astype(np.float32), self.operator)
+            self.exact = np.ones(self.count, dtype=bool)
+            self.low = self.high = None
+
+    def partial(self) -> ElementCheck:
+        """Upward partial in the accumulation type."""
+        if self.accumulation == DType.INT32:
+            return ElementCheck(DType.INT32, self.value.view(np.uint32), self.exact, flags=0)
+        bits = fp32_bits(self.value).copy()
+        nan = np.isnan(self.value)
+        bits[nan] = CANONICAL_NAN[DType.FP32]
+        return ElementCheck(DType.FP32, bits, self.exact, self.low, self.high, flags=0)
+
+    def final(self) -> ElementCheck:
+        """Root result in the group's type with its exception flags.
+
+        A sum that may round on the way leaves the inexact flag open, because
+        whether it rounds depends on the merge order.
+        """
+        if self.group_dtype in (DType.FP32, DType.INT32):
+            check = self.partial()
+            check.flags = 0
+            check.free_flags = 0 if check.all_exact else Flag.INEXACT
+            return check
+        bits, flags = narrow(self.value, self.group_dtype)
+        if self.exact.all():
+            return ElementCheck(self.group_dtype, bits, self.exact, flags=flags)
+        low = fp32_neighbors(np.nan_to_num(self.low), upward=True)
+        high = fp32_neighbors(np.nan_to_num(self.high), upward=False)
+        low_bits, _ = narrow(low, self.group_dtype)
+        high_bits, _ = narrow(high, self.group_dtype)
+        narrow_type = NUMPY_TYPE[self.group_dtype]
+        size_type = BITS_TYPE[ELEMENT_BYTES[self.group_dtype]]
+        low_value = low_bits.astype(size_type).view(narrow_type).astype(np.float64)
+        high_value = high_bits.astype(size_type).view(narrow_type).astype(np.float64)
+        return ElementCheck(self.group_dtype, bits, self.exact, low_value, high_value, flags=None)

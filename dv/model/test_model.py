@@ -1,0 +1,657 @@
+# ==============================================================================
+# test_model.py : self-tests of the tree node model
+# ==============================================================================
+
+import itertools
+import os
+import random
+
+import ml_dtypes
+import numpy as np
+import pytest
+
+from model import (BEAT_BYTES, Beat, CommandStatus, Counter, DType, Direction,
+                   EgressPacket, FaultKind, Flag, Frame,
+                   GroupConfig, GroupState, Header, NackReason, NodeModel,
+                   Opcode, Operator, Reduction, State, build_frame,
+                   contiguous_keep, crc32c, crc32c_bitwise, narrow, to_bytes)
+from model.numeric import (CANONICAL_NAN, LARGEST_FINITE, NUMPY_TYPE,
+                           round_to_precision)
+
+SEED = int(os.environ.get("SEED", "1"))
+
+# ------------------------------------------------------------------------------
+# Helpers
+# ------------------------------------------------------------------------------
+
+
+def contribution(group, seq, rank, values, dtype=DType.FP32, operator=Operator.SUM, **fields):
+    header = Header(opcode=Opcode.CONTRIBUTION, dtype=dtype, operator=operator,
+                    direction=Direction.UP, group=group, seq=seq, rank=rank, count=len(values))
+    header = header.with_fields(**fields)
+    return build_frame(header, to_bytes(values, dtype))
+
+
+def downward(opcode, group, seq, values=None, dtype=DType.FP32, operator=Operator.SUM, **fields):
+    count = 0 if values is None else len(values)
+    header = Header(opcode=opcode, dtype=dtype, operator=operator, direction=Direction.DOWN,
+                    group=group, seq=seq, rank=9, count=count)
+    header = header.with_fields(**fields)
+    payload = b"" if values is None else to_bytes(values, dtype)
+    return build_frame(header, payload)
+
+
+def egress_packet(expected, payload=None, discard=None, multicast=None, destination=None):
+    """Build the egress packet that a correct design would send."""
+    header = expected.header
+    if payload is None:
+        payload = b""
+        if expected.payload is not None:
+            payload = to_bytes(expected.payload.bits.view(np.uint32), DType.INT32)
+            size = {DType.FP32: 4, DType.INT32: 4, DType.BF16: 2, DType.FP16: 2,
+                    DType.E4M3: 1, DType.E5M2: 1}[expected.payload.dtype]
+            payload = b"".join(int(bits).to_bytes(size, "little") for bits in expected.payload.bits)
+    frame = build_frame(header, payload)
+    multicast = expected.multicast if multicast is None else multicast
+    destination = expected.destination if destination is None else destination
+    tuser = destination | int(multicast) << 64
+    return EgressPacket(port=0, beats=frame.beats, tuser=tuser,
+                        discard=expected.discard if discard is None else discard,
+                        start_cycle=0, end_cycle=0)
+
+
+def root_group(children=0b1111, dtype=DType.FP32, operator=Operator.SUM, quota=8):
+    return GroupConfig(children=children, parent_port=0, rank=0, root=True, dtype=dtype,
+                       operator=operator, quota=quota)
+
+
+def leaf_group(children=0b0110, parent=63, rank=5, dtype=DType.FP32, operator=Operator.SUM, quota=8):
+    return GroupConfig(children=children, parent_port=parent, rank=rank, root=False, dtype=dtype,
+                       operator=operator, quota=quota)
+
+
+def kinds(model):
+    return [expected.kind for expected in model.expected]
+
+
+# ------------------------------------------------------------------------------
+# CRC and header
+# ------------------------------------------------------------------------------
+
+
+def test_crc_check_value():
+    assert crc32c_bitwise(b"123456789") == 0xE3069283
+    assert crc32c(b"123456789") == 0xE3069283
+
+
+def test_crc_table_matches_definition():
+    generator = random.Random(SEED)
+    for length in range(0, 64):
+        data = bytes(generator.randrange(256) for _ in range(length))
+        assert crc32c(data) == crc32c_bitwise(data)
+
+
+def test_header_layout():
+    header = Header(opcode=Opcode.RESULT, dtype=DType.FP16, operator=Operator.MAX,
+                    direction=Direction.DOWN, group=0x3A5, seq=0xBEEF, rank=42,
+                    flags=Flag.INEXACT | Flag.OVERFLOW, count=1000, nack_reason=NackReason.STALE)
+    raw = header.encode()
+    assert len(raw) == 32
+    assert raw[0] == 2
+    assert raw[1] == 2 | 2 << 4 | 1 << 6
+    assert raw[2:4] == bytes([0xA5, 0x03])
+    assert raw[4:6] == bytes([0xEF, 0xBE])
+    assert raw[6] == 42
+    assert raw[7] == 6
+    assert raw[8:10] == (1000).to_bytes(2, "little")
+    assert raw[10] == 3
+    assert raw[11:28] == bytes(17)
+    assert int.from_bytes(raw[28:32], "little") == crc32c(raw[:28])
+    decoded = Header.decode(raw)
+    assert decoded.crc_ok()
+    assert decoded == header.with_fields(crc=decoded.crc)
+
+
+def test_header_crc_detects_every_single_bit_flip():
+    raw = bytearray(Header(group=17, seq=42, rank=3, count=16).encode())
+    for bit in range(32 * 8):
+        flipped = bytearray(raw)
+        flipped[bit // 8] ^= 1 << bit % 8
+        assert not Header.decode(bytes(flipped)).crc_ok()
+
+
+def test_frame_beats_and_keep():
+    frame = build_frame(Header(count=1024), bytes(4096))
+    assert len(frame.beats) == 33
+    assert all(beat.keep == (1 << BEAT_BYTES) - 1 for beat in frame.beats[:-1])
+    assert frame.beats[-1].keep == contiguous_keep(32)
+    assert frame.beats[-1].last and not frame.beats[0].last
+    assert frame.length_ok()
+    assert len(frame) == 4128
+    one = build_frame(Header(count=1), bytes(4))
+    assert len(one.beats) == 1 and one.beats[0].keep == contiguous_keep(36)
+
+
+def test_frame_length_errors():
+    header = Header(count=40).encode()
+    short = Frame([Beat(header[:20].ljust(BEAT_BYTES, b"\0"), contiguous_keep(20), True)])
+    assert not short.length_ok()
+    gap = Frame([Beat(header.ljust(BEAT_BYTES, b"\0"), contiguous_keep(32) | 1 << 40, True)])
+    assert not gap.length_ok()
+    frame = build_frame(Header(count=60), bytes(240))
+    frame.beats[0].keep = contiguous_keep(100)
+    assert not frame.length_ok()
+
+
+# ------------------------------------------------------------------------------
+# Narrowing
+# ------------------------------------------------------------------------------
+
+PRECISION = {
+    DType.BF16: (7, -126),
+    DType.FP16: (10, -14),
+    DType.E4M3: (3, -6),
+    DType.E5M2: (2, -14),
+}
+
+
+@pytest.mark.parametrize("dtype", [DType.BF16, DType.FP16, DType.E4M3, DType.E5M2])
+def test_narrowing_matches_independent_rounding(dtype):
+    generator = np.random.default_rng(SEED)
+    largest = LARGEST_FINITE[dtype]
+    values = np.concatenate([
+        generator.uniform(-largest, largest, 4000),
+        generator.standard_normal(4000) * 2.0 ** generator.integers(-20, 8, 4000),
+    ]).astype(np.float32)
+    bits, _ = narrow(values, dtype)
+    mantissa, exponent = PRECISION[dtype]
+    for value, got in zip(values, bits):
+        want = round_to_precision(float(value), mantissa, exponent)
+        if abs(want) > largest:
+            want = np.copysign(largest, value) if dtype in (DType.E4M3, DType.E5M2) else np.copysign(np.inf, value)
+        got_value = float(np.array([got], np.uint32).astype(
+            {1: np.uint8, 2: np.uint16}[np.dtype(NUMPY_TYPE[dtype]).itemsize]).view(NUMPY_TYPE[dtype])[0])
+        assert got_value == want or (got_value == 0 and want == 0), (value, got_value, want)
+
+
+def test_fp8_saturation_thresholds():
+    _, flags = narrow(np.array([448, 464], np.float32), DType.E4M3)
+    assert flags == Flag.INEXACT
+    bits, flags = narrow(np.array([465, -1e6], np.float32), DType.E4M3)
+    assert list(bits) == [0x7E, 0xFE]
+    assert flags == Flag.SATURATED | Flag.INEXACT
+    bits, flags = narrow(np.array([61439.0], np.float32), DType.E5M2)
+    assert list(bits) == [0x7B] and flags == Flag.INEXACT
+    bits, flags = narrow(np.array([61440.0], np.float32), DType.E5M2)
+    assert list(bits) == [0x7B] and flags == Flag.SATURATED | Flag.INEXACT
+
+
+def test_narrowing_overflow_and_nan():
+    bits, flags = narrow(np.array([1e39 * 0 + 3.4e38], np.float32), DType.FP16)
+    assert list(bits) == [0x7C00] and flags == Flag.OVERFLOW | Flag.INEXACT
+    bits, flags = narrow(np.array([np.nan, 1.0], np.float32), DType.BF16)
+    assert list(bits) == [CANONICAL_NAN[DType.BF16], 0x3F80] and flags == Flag.INVALID
+    bits, flags = narrow(np.array([1.5, -2.0], np.float32), DType.BF16)
+    assert list(bits) == [0x3FC0, 0xC000] and flags == 0
+
+
+# ------------------------------------------------------------------------------
+# Reduction
+# ------------------------------------------------------------------------------
+
+
+def fp32_bits(values):
+    return np.asarray(values, np.float32).view(np.uint32)
+
+
+def test_exact_fp32_sum_independent_of_order():
+    generator = np.random.default_rng(SEED)
+    inputs = [generator.integers(-2 ** 16, 2 ** 16, 64).astype(np.float32) * np.float32(0.25)
+              for _ in range(8)]
+    first = Reduction(Operator.SUM, DType.FP32, inputs).partial()
+    assert first.all_exact
+    for order in itertools.islice(itertools.permutations(range(8)), 50):
+        other = Reduction(Operator.SUM, DType.FP32, [inputs[index] for index in order]).partial()
+        assert np.array_equal(other.bits, first.bits)
+    want = np.sum(np.stack(inputs).astype(np.float64), axis=0).astype(np.float32)
+    assert np.array_equal(first.bits, fp32_bits(want))
+
+
+def test_inexact_fp32_sum_within_bound():
+    generator = np.random.default_rng(SEED)
+    inputs = [generator.standard_normal(256).astype(np.float32) for _ in range(16)]
+    check = Reduction(Operator.SUM, DType.FP32, inputs).partial()
+    assert not check.all_exact
+    for order in itertools.islice(itertools.permutations(range(16)), 20):
+        total = np.zeros(256, np.float32)
+        for index in order:
+            total = (total + inputs[index]).astype(np.float32)
+        assert check.matches(total.tobytes())
+    assert Reduction(Operator.SUM, DType.FP32, inputs).final().free_flags == Flag.INEXACT
+    wrong = np.sum(np.stack(inputs), axis=0).astype(np.float32)
+    wrong[7] = np.float32(wrong[7] + 1e-3 * max(1.0, abs(float(wrong[7]))))
+    assert not check.matches(wrong.tobytes())
+
+
+def test_fp32_sum_special_values():
+    inputs = [np.array([1.0, np.inf, np.inf, -0.0, 0.0], np.float32),
+              np.array([np.nan, 1.0, -np.inf, -0.0, -0.0], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, inputs).partial()
+    assert list(check.bits) == [0x7FC00000, 0x7F800000, 0x7FC00000, 0x80000000, 0x00000000]
+
+
+def test_fp32_min_max():
+    inputs = [np.array([0.0, -0.0, 1.0, np.nan, -3.0], np.float32),
+              np.array([-0.0, 0.0, 2.0, 4.0, -3.5], np.float32)]
+    low = Reduction(Operator.MIN, DType.FP32, inputs).partial()
+    high = Reduction(Operator.MAX, DType.FP32, inputs).partial()
+    assert list(low.bits) == list(fp32_bits([-0.0, -0.0, 1.0, 0.0, -3.5])[:3]) + [0x7FC00000,
+                                                                                   fp32_bits([-3.5])[0]]
+    assert list(high.bits) == list(fp32_bits([0.0, 0.0, 2.0])) + [0x7FC00000, fp32_bits([-3.0])[0]]
+
+
+def test_int32_wraps_and_extremes():
+    inputs = [np.array([2 ** 31 - 1, -5, 7], np.int32), np.array([1, -2 ** 31, -9], np.int32)]
+    total = Reduction(Operator.SUM, DType.INT32, inputs).partial()
+    assert list(total.bits.view(np.int32)) == [-2 ** 31, 2 ** 31 - 5, -2]
+    low = Reduction(Operator.MIN, DType.INT32, inputs).partial()
+    assert list(low.bits.view(np.int32)) == [1, -2 ** 31, -9]
+
+
+def test_narrow_final_flags_and_bounds():
+    inputs = [np.array([300.0, 1.0], np.float32), np.array([300.0, 0.5], np.float32)]
+    final = Reduction(Operator.SUM, DType.E4M3, inputs).final()
+    assert list(final.bits) == [0x7E, 0x3C]
+    assert final.flags == Flag.SATURATED | Flag.INEXACT
+    generator = np.random.default_rng(SEED)
+    noisy = [generator.standard_normal(128).astype(np.float32) for _ in range(8)]
+    final = Reduction(Operator.SUM, DType.BF16, noisy).final()
+    assert final.flags is None
+    total = np.sum(np.stack(noisy).astype(np.float64), axis=0).astype(np.float32)
+    assert final.matches(total.astype(ml_dtypes.bfloat16).tobytes())
+
+
+# ------------------------------------------------------------------------------
+# Node: operations
+# ------------------------------------------------------------------------------
+
+
+def test_root_operation_and_replay():
+    model = NodeModel()
+    assert model.create(17, root_group(children=0b1001)) == CommandStatus.OK
+    a = np.arange(8, dtype=np.float32)
+    b = np.full(8, 2.0, np.float32)
+    assert model.receive(contribution(17, 0, 0, a)).action == "accepted"
+    assert model.state_of(17, 0) == State.COLLECT
+    assert model.receive(contribution(17, 0, 0, a)).action == "duplicate"
+    assert model.receive(contribution(17, 0, 3, b)).action == "complete"
+    assert kinds(model) == ["root_multicast"]
+    multicast = model.expected[0]
+    assert multicast.header.opcode == Opcode.RESULT and multicast.multicast
+    assert multicast.destination == 0b1001
+    assert not multicast.check(egress_packet(multicast))
+
+    # Duplicate before and after the multicast has gone out
+    assert model.receive(contribution(17, 0, 3, b)).action == "duplicate"
+    multicast.on_sent(False)
+    assert model.receive(contribution(17, 0, 3, b)).action == "replay"
+    replay = model.expected[-1]
+    assert replay.kind == "replay" and replay.destination == 3 and not replay.multicast
+    multicast.packet = egress_packet(multicast)
+    assert not replay.check(egress_packet(replay))
+    assert model.counters[Counter.DUPLICATES] == 2
+    assert model.counters[Counter.REPLAYS] == 1
+
+
+def test_expected_check_catches_errors():
+    model = NodeModel()
+    model.create(1, root_group(children=0b11, dtype=DType.INT32))
+    model.receive(contribution(1, 0, 0, np.array([1, 2, 3], np.int32), dtype=DType.INT32))
+    model.receive(contribution(1, 0, 1, np.array([4, 5, 6], np.int32), dtype=DType.INT32))
+    expected = model.expected[0]
+    assert not expected.check(egress_packet(expected))
+    assert expected.check(egress_packet(expected, payload=to_bytes([5, 7, 10], DType.INT32)))
+    assert expected.check(egress_packet(expected, discard=True))
+    assert expected.check(egress_packet(expected, multicast=False, destination=0))
+    wrong_header = egress_packet(expected)
+    wrong_header.header.seq = 1
+    assert expected.check(wrong_header)
+
+
+def test_s_plus_four_release_and_base_advance():
+    model = NodeModel()
+    model.create(2, root_group(children=0b1))
+    for seq in range(4):
+        model.receive(contribution(2, seq, 0, np.ones(2, np.float32)))
+    assert [model.state_of(2, seq) for seq in range(4)] == [State.RETAIN] * 4
+    assert model.receive(contribution(2, 8, 0, np.ones(2, np.float32))).action == "nack_window"
+    model.receive(contribution(2, 4, 0, np.ones(2, np.float32)))
+    assert model.state_of(2, 0) == "OLDER"
+    assert model.groups[2].base == 1
+    outcome = model.receive(contribution(2, 0, 0, np.ones(2, np.float32)))
+    assert outcome.action == "nack_stale" and outcome.fault == FaultKind.STALE
+    assert model.faults[-1].kind == FaultKind.STALE and model.faults[-1].seq == 0
+    assert model.receive(contribution(2, 8, 0, np.ones(2, np.float32))).action == "complete"
+    assert model.counters[Counter.NACK_WINDOW] == 1
+    assert model.counters[Counter.NACK_STALE] == 1
+
+
+def test_release_out_of_order_waits_for_base():
+    model = NodeModel()
+    model.create(3, root_group(children=0b11))
+    model.receive(contribution(3, 0, 0, np.ones(1, np.float32)))
+    for seq in range(1, 6):
+        model.receive(contribution(3, seq, 0, np.ones(1, np.float32)))
+        model.receive(contribution(3, seq, 1, np.ones(1, np.float32)))
+    assert model.state_of(3, 1) == State.RELEASED
+    assert model.groups[3].base == 0
+    model.receive(contribution(3, 0, 1, np.ones(1, np.float32)))
+    assert model.state_of(3, 0) == State.RETAIN
+    model.receive(contribution(3, 6, 0, np.ones(1, np.float32)))
+    model.receive(contribution(3, 6, 1, np.ones(1, np.float32)))
+    assert model.state_of(3, 2) == State.RELEASED
+    assert model.groups[3].base == 0
+    model.retention_expired(3, 0)
+    assert model.groups[3].base == 3
+    assert model.state_of(3, 10) == State.IDLE
+
+
+def test_serial_number_edges():
+    model = NodeModel()
+    model.create(4, root_group(children=0b1))
+    cases = {7: "accepted", 0x7FFF: "nack_window", 0x8000: "nack_stale", 0xFFFF: "nack_stale",
+             8: "nack_window"}
+    for seq, action in cases.items():
+        outcome = model.receive(contribution(4, seq, 0, np.ones(1, np.float32)))
+        assert outcome.action in (action, "complete"), (seq, outcome)
+
+
+def test_sequence_wraparound():
+    model = NodeModel()
+    model.create(5, root_group(children=0b1))
+    for seq in range(65536 + 16):
+        outcome = model.receive(contribution(5, seq % 65536, 0, np.ones(1, np.float32)))
+        assert outcome.action == "complete", (seq, outcome)
+        model.expected[-1].on_sent(False)
+        model.expected.clear()
+    assert model.groups[5].base == (65536 + 16 - 4) % 65536
+    assert model.receive(contribution(5, 0xFFFF, 0, np.ones(1, np.float32))).action == "nack_stale"
+
+
+def test_leaf_partial_result_and_resend():
+    model = NodeModel()
+    model.create(6, leaf_group(children=0b0110, parent=63, rank=5))
+    x = np.array([1.0, -2.0, 3.0], np.float32)
+    model.receive(contribution(6, 0, 1, x))
+    model.receive(contribution(6, 0, 2, x))
+    partial = model.expected[-1]
+    assert partial.kind == "partial"
+    assert partial.header.direction == Direction.UP and partial.header.rank == 5
+    assert partial.destination == 63 and not partial.multicast
+    assert not partial.check(egress_packet(partial))
+    partial.packet = egress_packet(partial)
+
+    # RETX_REQUEST before and after data complete
+    assert model.receive(downward(Opcode.RETX_REQUEST, 6, 0)).action == "unexpected"
+    partial.on_sent(False)
+    assert model.receive(downward(Opcode.RETX_REQUEST, 6, 0)).action == "resend"
+    assert model.expected[-1].kind == "resend"
+    assert not model.expected[-1].check(egress_packet(model.expected[-1]))
+
+    y = np.array([10.0, 20.0, 30.0], np.float32)
+    assert model.receive(downward(Opcode.RESULT, 6, 0, y, flags=Flag.INEXACT)).action == "stored"
+    multicast = model.expected[-1]
+    assert multicast.kind == "result_multicast" and multicast.header.flags == Flag.INEXACT
+    assert multicast.destination == 0b0110 and multicast.header.rank == 5
+    assert not multicast.check(egress_packet(multicast))
+    assert model.receive(downward(Opcode.RESULT, 6, 0, y)).action == "unexpected"
+    assert model.counters[Counter.UNEXPECTED] == 2
+    assert model.counters[Counter.RESENDS] == 1
+
+
+def test_retx_request_forward_and_parent_nack():
+    model = NodeModel()
+    model.create(7, leaf_group(children=0b11))
+    assert model.receive(downward(Opcode.RETX_REQUEST, 7, 3)).action == "forward"
+    forward = model.expected[-1]
+    assert forward.kind == "retx" and forward.destination == 0b11
+    model.receive(contribution(7, 0, 0, np.ones(1, np.float32)))
+    model.receive(contribution(7, 0, 1, np.ones(1, np.float32)))
+    assert model.receive(downward(Opcode.NACK, 7, 0, nack_reason=NackReason.NO_SLOT)).action == "resend_later"
+    outcome = model.receive(downward(Opcode.NACK, 7, 0, nack_reason=NackReason.STALE))
+    assert outcome.action == "aborted"
+    assert kinds(model)[-1] == "abort_down"
+    assert model.state_of(7, 0) == State.ABORTED
+    assert model.faults[-1].kind == FaultKind.ABORT_RECEIVED
+
+
+def test_abort_from_child_and_parent():
+    model = NodeModel()
+    model.create(8, leaf_group(children=0b111))
+    model.receive(contribution(8, 0, 0, np.ones(1, np.float32)))
+    abort = build_frame(Header(opcode=Opcode.ABORT, group=8, seq=0, rank=1, direction=Direction.UP))
+    assert model.receive(abort).action == "aborted"
+    assert kinds(model) == ["abort_down", "abort_up"]
+    assert model.groups[8].used == 0
+    assert model.receive(contribution(8, 0, 2, np.ones(1, np.float32))).action == "abort_to_sender"
+    assert model.expected[-1].kind == "abort_child" and model.expected[-1].destination == 2
+    model.expected.clear()
+    assert model.receive(downward(Opcode.ABORT, 8, 1)).action == "aborted"
+    assert kinds(model) == ["abort_down"]
+    assert model.receive(downward(Opcode.ABORT, 8, 1)).action == "unexpected"
+    assert model.counters[Counter.ABORTS] == 2
+
+
+def test_header_checks_in_order():
+    model = NodeModel()
+    model.create(9, root_group(children=0b101, dtype=DType.FP32))
+    good = Header(opcode=Opcode.CONTRIBUTION, group=9, seq=0, rank=0, count=1)
+    cases = [
+        (good.with_fields(crc=0), FaultKind.HDR_CRC),
+        (good.with_fields(opcode=7, dtype=7), FaultKind.HDR_OPCODE),
+        (good.with_fields(group=1024, dtype=7), FaultKind.HDR_MEMBERSHIP),
+        (good.with_fields(rank=64), FaultKind.HDR_MEMBERSHIP),
+        (good.with_fields(dtype=6, operator=3), FaultKind.HDR_TYPE),
+        (good.with_fields(operator=3, count=0), FaultKind.HDR_OPERATOR),
+        (good.with_fields(count=0), FaultKind.HDR_COUNT),
+        (good.with_fields(count=1025), FaultKind.HDR_COUNT),
+        (good.with_fields(group=10), FaultKind.HDR_MEMBERSHIP),
+        (good.with_fields(rank=1), FaultKind.HDR_MEMBERSHIP),
+        (good.with_fields(dtype=DType.BF16), FaultKind.HDR_TYPE),
+        (good.with_fields(operator=Operator.MAX), FaultKind.HDR_OPERATOR),
+    ]
+    for header, kind in cases:
+        outcome = model.receive(build_frame(header, bytes(4 * max(1, min(header.count, 1024)))))
+        assert outcome.fault == kind, (header, outcome)
+    short = Frame([Beat(good.encode()[:31].ljust(BEAT_BYTES, b"\0"), contiguous_keep(31), True)])
+    assert model.receive(short).fault == FaultKind.HDR_LENGTH
+    assert model.counters[Counter.HDR_MEMBERSHIP] == 4
+    assert model.counters[Counter.HDR_COUNT] == 2
+    model.receive(build_frame(good.with_fields(count=2), bytes(8)))
+    outcome = model.receive(build_frame(good.with_fields(count=3, rank=0), bytes(12)))
+    assert outcome.fault == FaultKind.COUNT_MISMATCH
+    assert [fault.kind for fault in model.faults][-1] == FaultKind.COUNT_MISMATCH
+    assert not model.expected
+
+
+def test_accumulation_type_contribution_accepted():
+    model = NodeModel()
+    model.create(10, root_group(children=0b11, dtype=DType.BF16))
+    model.receive(contribution(10, 0, 0, np.array([1.5, 2.0]), dtype=DType.BF16))
+    model.receive(contribution(10, 0, 1, np.array([0.25, 1.0]), dtype=DType.FP32))
+    final = model.expected[-1]
+    assert final.header.dtype == DType.BF16 and final.payload.dtype == DType.BF16
+    assert list(final.payload.bits) == [0x3FE0, 0x4040]
+
+
+def test_truncated_and_overlength():
+    model = NodeModel()
+    model.create(11, leaf_group(children=0b11))
+    frame = Frame.from_bytes(contribution(11, 0, 0, np.ones(64, np.float32)).kept_bytes()[:32 + 100])
+    outcome = model.receive(frame)
+    assert outcome.action == "accepted"
+    assert kinds(model) == ["abort_down", "abort_up"]
+    assert model.faults[-1].kind == FaultKind.TRUNCATED
+    assert model.counters[Counter.TRUNCATED] == 1
+    long = Frame.from_bytes(contribution(11, 1, 0, np.ones(4, np.float32)).kept_bytes() + bytes(12))
+    assert model.receive(long).action == "accepted"
+    assert model.counters[Counter.OVERLENGTH] == 1
+    model.receive(contribution(11, 1, 1, np.ones(4, np.float32)))
+    assert not model.expected[-1].check(egress_packet(model.expected[-1]))
+
+
+def test_truncated_result_poisons_multicast():
+    model = NodeModel()
+    model.create(12, leaf_group(children=0b1))
+    model.receive(contribution(12, 0, 0, np.ones(64, np.float32)))
+    result = downward(Opcode.RESULT, 12, 0, np.ones(64, np.float32)).kept_bytes()[:200]
+    model.receive(Frame.from_bytes(result))
+    multicast = model.expected[-1]
+    assert multicast.discard
+    assert model.faults[-1].kind == FaultKind.TRUNCATED
+    multicast.on_sent(True)
+    assert model.faults[-1].kind == FaultKind.POISON
+    assert kinds(model)[-1] == "abort_down"
+    assert model.state_of(12, 0) == State.ABORTED
+
+
+# ------------------------------------------------------------------------------
+# Node: slots and groups
+# ------------------------------------------------------------------------------
+
+
+def test_group_commands():
+    model = NodeModel()
+    assert model.create(1, root_group(children=0)) == CommandStatus.BAD_CONFIG
+    assert model.create(1, root_group(dtype=6)) == CommandStatus.BAD_CONFIG
+    assert model.create(1, root_group(operator=3)) == CommandStatus.BAD_CONFIG
+    assert model.create(1, root_group(quota=512)) == CommandStatus.OK
+    assert model.create(1, root_group()) == CommandStatus.EXISTS
+    assert model.create(2, root_group(quota=1)) == CommandStatus.NO_QUOTA
+    assert model.create(2, root_group(quota=0)) == CommandStatus.OK
+    assert model.destroy(3) == CommandStatus.NOT_FOUND
+    assert model.destroy(1) == CommandStatus.OK
+    assert model.query(1) == GroupState.CLOSING
+    assert model.destroy(1) == CommandStatus.CLOSING
+    assert model.create(1, root_group()) == CommandStatus.CLOSING
+    assert model.receive(contribution(2, 0, 0, np.ones(1, np.float32))).action == "nack_no_slot"
+
+
+def test_quota_and_shared_pool_limits():
+    model = NodeModel()
+    assert model.create(100, root_group(children=0b1, quota=507)) == CommandStatus.OK
+    assert model.create(1, root_group(children=0b11, quota=2)) == CommandStatus.OK
+    assert model.create(2, root_group(children=0b11, quota=0)) == CommandStatus.OK
+    assert model.unreserved() == 3
+    actions = [model.receive(contribution(1, seq, 0, np.ones(1, np.float32))).action for seq in range(6)]
+    assert actions == ["accepted"] * 5 + ["nack_no_slot"]
+    assert model.receive(contribution(2, 0, 0, np.ones(1, np.float32))).action == "nack_no_slot"
+    abort = build_frame(Header(opcode=Opcode.ABORT, group=1, seq=0, rank=1))
+    model.receive(abort)
+    assert model.receive(contribution(2, 0, 0, np.ones(1, np.float32))).action == "accepted"
+    assert model.counters[Counter.NACK_NO_SLOT] == 2
+
+
+def test_closing_group_lifecycle():
+    model = NodeModel()
+    model.retention = 1024
+    model.create(20, root_group(children=0b1))
+    model.receive(contribution(20, 0, 0, np.ones(1, np.float32)), now=100)
+    model.expected[-1].on_sent(False)
+    assert model.destroy(20) == CommandStatus.OK
+    assert model.receive(contribution(20, 1, 0, np.ones(1, np.float32)), now=200).action == "nack_stale"
+    assert model.receive(contribution(20, 0, 0, np.ones(1, np.float32)), now=300).action == "replay"
+    assert model.group_freed(20, now=400)
+    model = NodeModel()
+    model.retention = 1024
+    model.create(20, root_group(children=0b1))
+    model.receive(contribution(20, 0, 0, np.ones(1, np.float32)), now=100)
+    model.destroy(20)
+    model.advance(100 + 1024 + 512 + 100)
+    assert model.state_of(20, 0) == "OLDER"
+    assert model.groups[20].closed
+    assert not model.group_freed(20, now=100 + 1024 + 512 + 100 + 1024 + 200)
+    assert model.query(20) == GroupState.FREE
+    assert model.create(20, root_group(children=0b1)) == CommandStatus.OK
+    assert model.state_of(20, 0) == State.IDLE
+
+
+def test_random_root_operations_complete_exactly_once():
+    generator = np.random.default_rng(SEED)
+    model = NodeModel()
+    children = 0
+    for port in generator.choice(64, 12, replace=False):
+        children |= 1 << int(port)
+    ports = [port for port in range(64) if children >> port & 1]
+    model.create(30, root_group(children=children, dtype=DType.INT32))
+    inputs = {}
+    for seq in range(4):
+        inputs[seq] = {port: generator.integers(-1000, 1000, 16).astype(np.int32) for port in ports}
+    arrivals = [(seq, port) for seq in range(4) for port in ports]
+    arrivals += [arrivals[index] for index in generator.integers(0, len(arrivals), 20)]
+    generator.shuffle(arrivals)
+    completes = 0
+    for seq, port in arrivals:
+        outcome = model.receive(contribution(30, seq, port, inputs[seq][port], dtype=DType.INT32))
+        completes += outcome.action == "complete"
+    assert completes == 4
+    for expected in model.expected:
+        want = np.sum(np.stack(list(inputs[expected.header.seq].values())).astype(np.int64), axis=0)
+        assert list(expected.payload.bits.view(np.int32)) == list(want.astype(np.int32))
+
+
+def test_framing_error_after_the_header():
+    model = NodeModel()
+    model.create(40, root_group(children=0b11))
+    frame = contribution(40, 0, 0, np.ones(100, np.float32))
+    frame.beats[1].keep = contiguous_keep(100)
+    outcome = model.receive(frame)
+    assert outcome.action == "accepted"
+    assert [fault.kind for fault in model.faults] == [FaultKind.HDR_LENGTH, FaultKind.TRUNCATED]
+    assert model.counters[Counter.HDR_LENGTH] == 1 and model.counters[Counter.TRUNCATED] == 1
+    assert kinds(model) == ["abort_down"]
+    single = contribution(40, 1, 0, np.ones(4, np.float32))
+    single.beats[0].keep &= ~(1 << 40)
+    assert model.receive(single).fault == FaultKind.HDR_LENGTH
+    assert model.state_of(40, 1) == State.IDLE
+
+
+def test_directions_and_replies():
+    model = NodeModel()
+    model.create(41, leaf_group(children=0b11, parent=60, rank=7))
+    wrong = contribution(41, 0, 0, np.ones(2, np.float32), direction=Direction.DOWN)
+    assert model.receive(wrong).action == "unexpected"
+    upward_result = build_frame(Header(opcode=Opcode.RESULT, direction=Direction.UP, group=41, seq=0, rank=1,
+                                       count=2), bytes(8))
+    assert model.receive(upward_result).action == "unexpected"
+    assert model.receive(downward(Opcode.RESULT, 41, 9, np.ones(2, np.float32))).action == "unexpected"
+    assert model.counters[Counter.UNEXPECTED] == 3
+    model.destroy(41)
+    model.receive(contribution(41, 0, 0, np.ones(2, np.float32)), now=10)
+    assert model.groups[41].closed
+    model.receive(downward(Opcode.RETX_REQUEST, 41, 0), now=20)
+    reply = model.expected[-1]
+    assert reply.kind == "nack" and reply.header.direction == Direction.UP
+    assert reply.destination == 60 and reply.header.rank == 7
+
+
+def test_idle_entry_released_by_s_plus_four():
+    model = NodeModel()
+    model.create(42, root_group(children=0b1))
+    abort = build_frame(Header(opcode=Opcode.ABORT, group=42, seq=0, rank=0))
+    model.receive(abort)
+    for seq in range(1, 5):
+        model.receive(contribution(42, seq, 0, np.ones(1, np.float32)))
+    assert model.groups[42].base == 1
+    model = NodeModel()
+    model.create(43, root_group(children=0b1))
+    for seq in range(1, 5):
+        model.receive(contribution(43, seq, 0, np.ones(1, np.float32)), now=seq)
+    assert model.state_of(43, 0) == "OLDER" and model.groups[43].base == 1
+    model = NodeModel()
+    model.retention = 2048
+    model.create(44, root_group(children=0b1))
+    model.receive(contribution(44, 1, 0, np.ones(1, np.float32)), now=100)
+    assert model.groups[44].deadline == 100 + 2048
+    model.advance(100 + 2048 + 200)
+    assert model.groups[44].base == 2
