@@ -116,7 +116,7 @@ Word layout
 -----------
 
 A bank holds NUM_SLOTS times 8 words at address {slot, beat[4:2]}, because
-beat j of slot s lives in bank (j + s) mod 4. A word is 1,171 bits, laid out
+beat j of slot s lives in bank (j + s) mod 4. A word is 1,172 bits, laid out
 as listed in the following table.
 
 ==============  ===========  ==============================================
@@ -124,8 +124,8 @@ Bits            Field        Code
 ==============  ===========  ==============================================
 72p to 72p+63   Lane pair p  Data of lanes 2p and 2p + 1
 72p+64 to +71   Check p      Hsiao (72,64) over pair p
-1152 to 1164    Metadata     Merge count (7), flags (4), poison, final
-1165 to 1170    Check        Hsiao (19,13) over the metadata
+1152 to 1165    Metadata     Merge count (7), flags (4), poison, final, stored
+1166 to 1171    Check        Hsiao (20,14) over the metadata
 ==============  ===========  ==============================================
 
 The Hsiao columns of the data bits are the odd-weight vectors of weight three
@@ -183,9 +183,17 @@ error writes the word back with poison set and reports the slot. When an op
 of the same word is in flight, the read-back returns corrected data without
 counting or repairing, because the op will write the word.
 
-A double-bit error in the metadata makes the word read as final, poisoned and
-count 0, so every later merge raises a poisoned final-beat event and the
-egress never waits for the word. Stores do not read the old word.
+A double-bit error in the metadata makes the word read as final, stored,
+poisoned and count 0, so every later merge raises a poisoned final-beat event
+and the egress never waits for the word. Stores do not read the old word.
+
+At a node that is not the root every word is already final from the upward
+partial when the parent's RESULT arrives. The store therefore also sets a
+stored bit, and a result multicast takes a read-back only from a word that is
+final and stored, reading the word again otherwise. The read-back response
+has no field for the bit, so a stored word answers with the saturated flag
+alone, a code that no merge produces (the ALU asserts that merges never raise
+saturated).
 
 ALU
 ===
@@ -282,7 +290,7 @@ The memories behind ``inr_ram_1r1w`` are listed in the following table.
 ==========================  =====  ==============  ================================
 Memory                      Count  Size            Unit
 ==========================  =====  ==============  ================================
-Accumulator words           4      4,096 x 1,171   inr_bank
+Accumulator words           4      4,096 x 1,172   inr_bank
 Beat buffer                 4      24 x 1,024      inr_bank
 Payload queue               8      16 x 1,024+     inr_ingress (two per slice)
 Group context table         1      1,024 entries   inr_ctx

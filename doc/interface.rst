@@ -363,7 +363,7 @@ its header leaves first, and each beat follows as soon as every child's beat
 of that index has been merged. At the root the result is multicast once every
 beat is final, with the OR of the exception flags of the whole result in its
 header. A stored RESULT is multicast as it is written, with the RESULT's
-flags.
+flags, and only words written by that store are sent.
 
 Every send request ends in exactly one send-done report from the egress. A
 send-done changes the operation only if its entry still holds that operation

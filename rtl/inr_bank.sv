@@ -375,6 +375,7 @@ module inr_bank
     if (alu_out.read_back) begin
       result_meta.poison = alu_out.meta.poison || alu_out.err_double;
     end else if (alu_out.store) begin
+      result_meta.stored     = 1'b1;
       result_meta.final_beat = 1'b1;
       result_meta.poison     = alu_out.poison;
       result_meta.flags      = '0;
@@ -488,7 +489,7 @@ module inr_bank
           beat: alu_in.beat,
           final_beat: alu_in.meta.final_beat,
           poison: alu_in.meta.poison || alu_in.err_double,
-          flags: alu_in.meta.flags,
+          flags: alu_in.meta.stored ? STORED_FLAGS : alu_in.meta.flags,
           data: acc_r
       };
 

@@ -18,6 +18,7 @@ package inr_bank_pkg;
   localparam int WORD_ADDR_W = SLOT_W + WORD_SEL_W;
 
   typedef struct packed {
+    logic         stored;
     logic         final_beat;
     logic         poison;
     flags_t       flags;
@@ -54,8 +55,19 @@ package inr_bank_pkg;
     logic [PAIRS-1:0][PAIR_CHECK_W-1:0] pairs;
   } syndrome_t;
 
-  // A merge whose metadata cannot be decoded sees a poisoned, final word
-  localparam word_meta_t META_LOST = '{final_beat: 1'b1, poison: 1'b1, flags: '0, count: '0};
+  // A merge whose metadata cannot be decoded sees a poisoned, final word.
+  // It also reads as stored, so a result multicast never waits for it.
+  localparam word_meta_t META_LOST = '{
+      stored: 1'b1,
+      final_beat: 1'b1,
+      poison: 1'b1,
+      flags: '0,
+      count: '0
+  };
+
+  // A read-back of a stored word answers with only the saturated flag set,
+  // which no merge raises. The response has no field of its own for it.
+  localparam flags_t STORED_FLAGS = '{saturated: 1'b1, default: 1'b0};
 
   // ============================================================================
   // Pipeline ages, counted in cycles from the issue stage

@@ -102,8 +102,18 @@ module inr_egress_port
   logic                                              rsp_valid;
   rdrsp_t                                            rsp;
   logic       [     CTX_SEL_W-1:0]                   rsp_sel;
+  logic                                              rsp_stored;
+  logic                                              rsp_final;
+  flags_t                                            rsp_flags;
 
   assign rsp_sel = rsp.tag[SEND_CTX_W-1-:CTX_SEL_W];
+
+  // At a node that is not the root every word is already final from the
+  // upward partial, so a result multicast takes only words that its RESULT
+  // has stored. Anything else is read again.
+  assign rsp_stored = rsp.flags == STORED_FLAGS;
+  assign rsp_final = rsp.final_beat && (rsp_stored || ctx_req[rsp_sel].kind != SEND_RESULT_MCAST);
+  assign rsp_flags = rsp_stored ? '0 : rsp.flags;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_evt_fields
     assign evt_beat[bank]    = i_evt[bank].beat;
@@ -137,8 +147,8 @@ module inr_egress_port
         .i_evt_flags      (evt_flags),
         .i_rsp_valid      (rsp_to_ctx[sel]),
         .i_rsp_beat       (rsp.beat),
-        .i_rsp_final      (rsp.final_beat),
-        .i_rsp_flags      (rsp.flags),
+        .i_rsp_final      (rsp_final),
+        .i_rsp_flags      (rsp_flags),
         .i_rd_issue       (rd_issue[sel]),
         .i_probe_grant    (probe_grant[sel]),
         .o_probe_valid    (probe_valid[sel]),
@@ -469,7 +479,7 @@ module inr_egress_port
       end
 
       if (arb_ctx) backoff_r <= '0;
-      else if (rsp_window && !rsp.final_beat) backoff_r <= POLL_W'(POLL_DELAY);
+      else if (rsp_window && !rsp_final) backoff_r <= POLL_W'(POLL_DELAY);
       else if (backoff_r != '0) backoff_r <= backoff_r - 1'b1;
     end
   end
@@ -519,7 +529,7 @@ module inr_egress_port
       end else if (evt_write[entry]) begin
         entry_state_r[entry] <= ENTRY_VALID;
       end else if (rsp_write[entry]) begin
-        entry_state_r[entry] <= rsp.final_beat ? ENTRY_VALID : ENTRY_EMPTY;
+        entry_state_r[entry] <= rsp_final ? ENTRY_VALID : ENTRY_EMPTY;
       end else if (data_issue && head == ENTRY_W'(entry)) begin
         entry_state_r[entry] <= ENTRY_EMPTY;
       end else if (rd_take && data_pick[entry]) begin

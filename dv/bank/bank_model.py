@@ -23,6 +23,9 @@ FLAG_OVERFLOW = 4
 FLAG_INEXACT = 2
 FLAG_SATURATED = 1
 
+# Read-back flags of a stored word, or of one whose metadata was lost
+STORED_FLAGS = FLAG_SATURATED
+
 QUIET_NAN = 0x7FC0_0000
 
 # Packed layouts, most significant field first
@@ -38,17 +41,18 @@ SLOT_EVT = [("kind", 2), ("slot", 9), ("gen", 4)]
 SLOT_EVT_POISON = 0
 
 # Accumulator word: pair p is data [72p, 72p+64) and check [72p+64, 72p+72),
-# then 13 bits of metadata (count, flags, poison, final) and 6 check bits.
+# then 14 bits of metadata (count, flags, poison, final, stored) and 6 check bits.
 PAIR_BITS = 72
 PAIR_DATA_BITS = 64
 META_LSB = 16 * PAIR_BITS
-META_BITS = 13
+META_BITS = 14
 META_CHECK_LSB = META_LSB + META_BITS
 WORD_BITS = META_CHECK_LSB + 6
 COUNT_LSB = META_LSB
 FLAGS_LSB = META_LSB + 7
 POISON_BIT = META_LSB + 11
 FINAL_BIT = META_LSB + 12
+STORED_BIT = META_LSB + 13
 
 
 def pack(layout, values):
@@ -190,9 +194,14 @@ class WordState:
     poison: int = 0
     final: int = 0
     flags: int = 0
+    stored: int = 0
 
     def copy(self):
-        return WordState(list(self.data), self.count, self.poison, self.final, self.flags)
+        return WordState(list(self.data), self.count, self.poison, self.final, self.flags,
+                         self.stored)
+
+    def rsp_flags(self):
+        return STORED_FLAGS if self.stored else self.flags
 
 
 @dataclass
@@ -274,6 +283,7 @@ class BankModel:
         elif kind == "meta_double":
             self.uncorrectable += 1
             state.count, state.poison, state.final, state.flags = 0, 1, 1, 0
+            state.stored = 1
             lost = True
         return state, lost
 
@@ -288,7 +298,7 @@ class BankModel:
         key = (slot, index)
         if beat["store"]:
             self.errors.pop(key, None)
-            new = WordState(list(beat["data"]), beat["child_count"], beat["poison"], 1, 0)
+            new = WordState(list(beat["data"]), beat["child_count"], beat["poison"], 1, 0, 1)
             event = True
         else:
             old, lost = self.read_state(key, beat["is_int"], beat["op"])
@@ -296,7 +306,8 @@ class BankModel:
             count = (old.count + 1) & 0x7F
             reached = count == beat["child_count"]
             poison = old.poison | beat["poison"] | int(lost)
-            new = WordState(data, count, poison, old.final | int(reached), old.flags | flags)
+            new = WordState(data, count, poison, old.final | int(reached), old.flags | flags,
+                            old.stored)
             event = bool(poison) if old.final else reached
             if lost:
                 self.poison_events.append((slot, gen))
@@ -327,7 +338,7 @@ class BankModel:
         self.uncorrectable += 1
         self.poison_events.append((slot, self.gen[slot]))
         if kind == "meta_double":
-            state.count, state.final, state.flags = 0, 1, 0
+            state.count, state.final, state.flags, state.stored = 0, 1, 0, 1
         state.poison = 1
         self.history[key].append((cycle, state.copy()))
         return 1

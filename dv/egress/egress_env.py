@@ -90,15 +90,21 @@ class EgressBench:
         self.next_seq += 1
         return self.next_seq & 0xFFFF
 
-    def new_image(self, slot, gen, flag_rate=0.0, poison_beats=(), final=False):
+    def new_image(self, slot, gen, flag_rate=0.0, poison_beats=(), final=False, partial=False):
         rng = self.rng
         words = [[rng.getrandbits(32) for _ in range(m.LANES)] for _ in range(m.BEATS_PER_SLOT)]
-        flags = [rng.getrandbits(4) if rng.random() < flag_rate else 0
+        # Merges never raise the saturated flag, which marks stored words
+        flags = [rng.getrandbits(3) << 1 if rng.random() < flag_rate else 0
                  for _ in range(m.BEATS_PER_SLOT)]
         poison = [int(beat in poison_beats) for beat in range(m.BEATS_PER_SLOT)]
         image = m.SlotImage(gen, words, flags, poison)
         if final:
             image.final_cycle = [-1000] * m.BEATS_PER_SLOT
+        if partial:
+            # A RESULT store raises no flags
+            image.flags = [0] * m.BEATS_PER_SLOT
+            image.partial = [[rng.getrandbits(32) for _ in range(m.LANES)]
+                             for _ in range(m.BEATS_PER_SLOT)]
         self.images[slot] = image
         return image
 
@@ -462,9 +468,19 @@ class EgressBench:
         self.stats["reads"] += 1
         final_cycle = image.final_cycle[beat] if image else None
         if final_cycle is not None and final_cycle < self.now:
+            stored = image.partial is not None
             response = {
                 "tag": request["tag"], "beat": beat, "final": 1, "poison": image.poison[beat],
-                "flags": image.flags[beat], "data": m.lanes_to_int(image.words[beat]),
+                "flags": m.STORED_FLAGS if stored else image.flags[beat],
+                "data": m.lanes_to_int(image.words[beat]),
+            }
+        elif image and image.partial is not None:
+            # Final since the upward partial but not stored yet
+            self.stats["reads_partial"] += 1
+            response = {
+                "tag": request["tag"], "beat": beat, "final": 1, "poison": 0,
+                "flags": self.rng.getrandbits(3) << 1,
+                "data": m.lanes_to_int(image.partial[beat]),
             }
         else:
             self.stats["reads_not_final"] += 1

@@ -48,6 +48,9 @@ KIND_NAMES = {
 TUSER_MCAST_BIT = 64
 TUSER_DISCARD_BIT = 65
 
+# Read-back flags of a word written by a RESULT store (saturated alone)
+STORED_FLAGS = 0x1
+
 
 # ==============================================================================
 # CRC-32C
@@ -197,6 +200,9 @@ class SlotImage:
     flags: list
     poison: list
     final_cycle: list = field(default_factory=lambda: [None] * BEATS_PER_SLOT)
+    # Words left final by the upward partial at a node that is not the root.
+    # The words above replace them as the RESULT is stored.
+    partial: list = None
 
 
 # ==============================================================================

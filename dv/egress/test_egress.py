@@ -68,7 +68,8 @@ def data_send(bench, pool, kind, elements, order="in_order", start=1, gap=(1, 1)
     slot = pool.take()
     gen = rng.randrange(16)
     final = kind in (m.SEND_REPLAY, m.SEND_RESEND)
-    bench.new_image(slot, gen, flag_rate=flag_rate, poison_beats=poison_beats, final=final)
+    bench.new_image(slot, gen, flag_rate=flag_rate, poison_beats=poison_beats, final=final,
+                    partial=kind == m.SEND_RESULT_MCAST)
     if dtype is None:
         upward = kind in (m.SEND_UP_PARTIAL, m.SEND_RESEND)
         dtype = rng.choice(DATA_TYPES if upward else WIDE_TYPES)
@@ -179,6 +180,33 @@ async def test_context_exhaustion(dut):
     await finish(bench)
     if bench.stats["reads_not_final"] == 0:
         bench.error("no late-bound send polled a beat that was not final yet")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_result_multicast_late(dut):
+    """Result multicasts bound from the pending queue wait for the RESULT's stores."""
+    bench = await start(dut, 15)
+    pool = SlotPool(bench)
+
+    # Eight partials hold every context while the stores land
+    for _ in range(8):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, 1024, start=300, gap=(1, 2))
+    results = []
+    for index in range(6):
+        slot = pool.take()
+        image = bench.new_image(slot, bench.rng.randrange(16), partial=True)
+        request = bench.request(m.SEND_RESULT_MCAST, slot, image.gen,
+                                bench.rng.choice((416, 777, 1024)),
+                                dtype=bench.rng.choice(WIDE_TYPES), op=bench.rng.randrange(3),
+                                flags=bench.rng.getrandbits(4))
+        plan = bench.event_plan(m.beats_of(request.elem_count), start=250 + 40 * index,
+                                order=bench.rng.choice(("in_order", "local")), gap=(3, 8))
+        bench.queue_send(request, plan)
+        results.append(request)
+    await finish(bench)
+    if bench.stats["reads_partial"] == 0:
+        bench.error("no result multicast read a word that was final but not stored")
     assert not bench.errors, bench.errors[0]
 
 
