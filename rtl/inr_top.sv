@@ -114,16 +114,19 @@ module inr_top
   assign rx_tdata     = {i_rx3_tdata, i_rx2_tdata, i_rx1_tdata, i_rx0_tdata};
   assign rx_tkeep     = {i_rx3_tkeep, i_rx2_tkeep, i_rx1_tkeep, i_rx0_tkeep};
   assign rx_tlast     = {i_rx3_tlast, i_rx2_tlast, i_rx1_tlast, i_rx0_tlast};
-  assign o_rx0_tready = rx_tready[0];
-  assign o_rx1_tready = rx_tready[1];
-  assign o_rx2_tready = rx_tready[2];
-  assign o_rx3_tready = rx_tready[3];
+  // The units register their handshakes, so the first cycle of a reset would
+  // still show the values from before it. Gating with the reset input keeps
+  // every port closed in each cycle of reset.
+  assign o_rx0_tready = rx_tready[0] & i_rst_n;
+  assign o_rx1_tready = rx_tready[1] & i_rst_n;
+  assign o_rx2_tready = rx_tready[2] & i_rst_n;
+  assign o_rx3_tready = rx_tready[3] & i_rst_n;
 
   assign tx_tready    = {i_tx3_tready, i_tx2_tready, i_tx1_tready, i_tx0_tready};
-  assign o_tx0_tvalid = tx_tvalid[0];
-  assign o_tx1_tvalid = tx_tvalid[1];
-  assign o_tx2_tvalid = tx_tvalid[2];
-  assign o_tx3_tvalid = tx_tvalid[3];
+  assign o_tx0_tvalid = tx_tvalid[0] & i_rst_n;
+  assign o_tx1_tvalid = tx_tvalid[1] & i_rst_n;
+  assign o_tx2_tvalid = tx_tvalid[2] & i_rst_n;
+  assign o_tx3_tvalid = tx_tvalid[3] & i_rst_n;
   assign o_tx0_tdata  = tx_tdata[0];
   assign o_tx1_tdata  = tx_tdata[1];
   assign o_tx2_tdata  = tx_tdata[2];

@@ -564,7 +564,8 @@ module inr_track_decide
               out.rsp.status = CMD_EXISTS;
             end else if (c.state == GROUP_CLOSING) begin
               out.rsp.status = CMD_CLOSING;
-            end else if (e.children == '0) begin
+            end else if (e.children == '0 || 3'(e.dtype) > 3'(DT_INT32) || 2'(e.op) > 2'(OP_MAX))
+            begin
               out.rsp.status = CMD_BAD_CONFIG;
             end else if (e.quota > unreserved) begin
               out.rsp.status = CMD_NO_QUOTA;

@@ -555,7 +555,7 @@ class PipeModel:
                 status = EXISTS
             elif group.state == CLOSING:
                 status = CLOSING_STATUS
-            elif cmd["children"] == 0:
+            elif cmd["children"] == 0 or cmd["dtype"] > 5 or cmd["op"] > 2:
                 status = BAD_CONFIG
             elif cmd["quota"] > self.unreserved:
                 status = NO_QUOTA
