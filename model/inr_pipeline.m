@@ -947,8 +947,8 @@ end;
 -- Egress and ingress
 -- ==============================================================================
 
--- Credits return straight to P4, and the send-done queue holds one entry
--- per context, so the egress never waits on the pipeline.
+-- Credits return straight to the decision stage, and the send-done queue
+-- holds one entry per context, so the egress never waits on the pipeline.
 rule "egress finishes a send"
   !isundefined(context.kind)
 ==>

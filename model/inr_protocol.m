@@ -666,8 +666,8 @@ begin
   return false;
 end;
 
--- Packets still in flight at a timeout are lost: the network delivers
--- within the timeout interval in which a packet was sent, or not at all.
+-- Packets still in flight at a timeout are lost, so the network delivers
+-- within the timeout interval in which a packet was sent or not at all.
 rule "timeout"
   timers_running()
 ==>
