@@ -76,8 +76,10 @@ packages in `dv/requirements.txt`.
 
 ## Results
 
-The figures below were measured by the make targets named beside them, in
-the run of `make test` on the final tree. The throughput tests use the load of
+The figures below were measured by the make targets named beside them, in a
+run of `make test` on this release before its last two changes (the stream
+ports closed in the first cycle of reset, and the create check of type and
+operator codes), which touch neither the data path nor the event timing. The throughput tests use the load of
 the requirements: 64 children on ports 0 to 63 in 16 groups of four, each
 group's children on four slices, 4 KiB FP32 contributions on every ingress,
 egress always ready, averaged over 20,000 cycles.
