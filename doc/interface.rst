@@ -398,6 +398,11 @@ previous deadline plus the timeout in force when it fires, unless an arm or
 disarm of the same slot replaces it in that cycle. Group deadlines never
 re-arm.
 
+RETENTION must be at least four times TIMEOUT. A shorter retention can
+release a result before a child that lost it has exhausted its retries, and
+that child then gets a stale NACK and aborts an operation that its siblings
+completed.
+
 An operation entering RETAIN arms its slot's retention deadline. At expiry the
 entry is released if it is still in RETAIN with the same slot.
 

@@ -129,4 +129,6 @@ table and reports a listed test that fails as a known issue.
 | `retx::test_rearm_races` | On some seeds (42, 101, 102) its random stimulus never produces the race it checks, and it fails its own coverage check. The default seed reaches it |
 | Egress drop reserve | No test drives the send-done queue's reserve for dropped sends to its limit. The assertion `a_done_room` guards it |
 | Slot allocation when the free list is nearly empty | A freed slot becomes usable about three cycles after its free, so whether a contribution gets it or a NACK depends on cycle timing. Tests avoid that window |
+| Free-list candidates | The pipeline model requires the slot allocation at P5 to pass over the candidates taken by the events in both P6 and the write of the cycle before, and P3 to leave out the slot taken at P6 in the same cycle. The RTL skips the P6 taker only. This has not been checked against the free list's timing, and no test targets it |
+| RETENTION versus TIMEOUT | The specification requires RETENTION of at least four times TIMEOUT, but the register file does not enforce it |
 | Poison events | Each bank's poison events wait in a four-entry queue, and an event that finds it full is lost. The poisoned beats still abort the operation through the send-done |
