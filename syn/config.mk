@@ -3,16 +3,18 @@
 # ==============================================================================
 
 export PLATFORM        = asap7
-export DESIGN_NAME    ?= inr_alu
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*//' $(RTL_DIR)/$(DESIGN_NAME).f))
-export SDC_FILE      = $(abspath $(SYN_DIR)/constraint.sdc)
+export SDC_FILE      = $(SYN_DIR)/constraint.sdc
 
+# ==============================================================================
 # Reduced sizes for unit layout
+# ==============================================================================
+
 ifeq ($(DESIGN_NAME),inr_bank)
 export VERILOG_TOP_PARAMS = NUM_SLOTS 64
 endif
@@ -20,18 +22,28 @@ ifeq ($(DESIGN_NAME),inr_alu)
 export VERILOG_TOP_PARAMS = NUM_LANES 4
 endif
 
+# ==============================================================================
+# Synthesis
+# ==============================================================================
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-export SYNTH_SLANG_ARGS   = --ignore-assertions
 export ADDER_MAP_FILE     =
+
+# ==============================================================================
+# Corners
+# ==============================================================================
 
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+# ==============================================================================
+# Floorplan and placement
+# ==============================================================================
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

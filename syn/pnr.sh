@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# ==============================================================================
+# pnr.sh : run the OpenROAD flow on one unit
+# ==============================================================================
+
+set -euo pipefail
+
+if [ $# -lt 1 ]; then
+  echo "usage: $0 UNIT [layout | synth | FLOW_TARGET...]" >&2
+  exit 2
+fi
+
+unit=$1
+shift
+
+syn_dir=$(cd "$(dirname "$0")" && pwd)
+root=$(dirname "$syn_dir")
+work=${BUILD:-$root/build}/pnr/$unit
+
+# Yosys abc hangs under a dumb terminal or a long TMPDIR
+export TMPDIR=/tmp
+if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
+  export TERM=xterm
+fi
+
+flow() {
+  make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$syn_dir/config.mk" \
+    DESIGN_NAME="$unit" \
+    WORK_HOME="$work" \
+    NUM_CORES="${NUM_CORES:-2}" \
+    "$@"
+}
+
+# Slack report of one stage, which must end in a pass
+check() {
+  SLACK_STAGE=$1 flow run RUN_SCRIPT="$syn_dir/slack.tcl" \
+    RUN_LOG_NAME_STEM="slack_$1"
+  grep -q "^$1 result: pass" "$(find "$work/logs" -name "slack_$1.log")"
+}
+
+mkdir -p "$work"
+cd "$work"
+
+case "${1:-layout}" in
+  layout)
+    flow finish
+    check final
+    ;;
+  synth)
+    flow synth
+    check synth
+    ;;
+  *)
+    flow "$@"
+    ;;
+esac

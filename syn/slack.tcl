@@ -1,0 +1,106 @@
+# ==============================================================================
+# slack.tcl : slack per corner, open nets and router DRC
+# ==============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set routed [expr {![env_var_equals SLACK_STAGE synth]}]
+if { $routed } {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # The reset net is buffered only at placement, so before then its delay
+  # is meaningless and the synthesized netlist is timed on data paths alone.
+  set_false_path -from [get_ports i_rst_n]
+}
+
+set failures {}
+
+# ==============================================================================
+# Worst paths
+# ==============================================================================
+
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    puts "\n=== worst $delay paths at $corner"
+    report_checks -scenes $corner -path_delay $delay -group_path_count 3 \
+      -fields {slew cap fanout} -digits 1
+  }
+}
+
+# ==============================================================================
+# Slack
+# ==============================================================================
+
+puts ""
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
+  set hold  [expr {[sta::worst_slack_scene $scene min] * 1e12}]
+  puts [format "slack %-2s setup %8.1f ps  hold %8.1f ps" $corner $setup $hold]
+  if { $setup < 0 } {
+    lappend failures "setup at $corner"
+  }
+  if { $hold < 0 } {
+    lappend failures "hold at $corner"
+  }
+}
+
+if { !$routed } {
+  if { [llength $failures] == 0 } {
+    puts "synth result: pass"
+  } else {
+    puts "synth result: fail ([join $failures {, }])"
+  }
+  exit
+}
+
+# ==============================================================================
+# Open nets
+# ==============================================================================
+
+# A signal net with two or more pins and no wire was left unrouted
+set open_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if { $pins > 1 && [$net getWire] eq "NULL" } {
+    incr open_nets
+    if { $open_nets <= 10 } {
+      puts "open net [$net getName]"
+    }
+  }
+}
+puts "open nets $open_nets"
+if { $open_nets > 0 } {
+  lappend failures "open nets"
+}
+
+# ==============================================================================
+# Router DRC
+# ==============================================================================
+
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if { [file exists $drc_file] } {
+  set handle [open $drc_file r]
+  set drc_count [regexp -all -line {^\s*violation type} [read $handle]]
+  close $handle
+  puts "router drc $drc_count"
+  if { $drc_count > 0 } {
+    lappend failures "router drc"
+  }
+} else {
+  puts "router drc report missing"
+  lappend failures "router drc report missing"
+}
+
+if { [llength $failures] == 0 } {
+  puts "final result: pass"
+} else {
+  puts "final result: fail ([join $failures {, }])"
+}

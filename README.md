@@ -121,7 +121,7 @@ table and reports a listed test that fails as a known issue.
 | Model counterexamples | The scenarios in `dv/tests/cases/model_*.yaml` are recorded but not yet replayed by top-level tests |
 | Throughput of CI | `make test` takes about an hour here, most of it `top::test_sequence_wraparound` (about 745,000 cycles) and the top-level build |
 | RAM macros | `inr_ram_1r1w` is a behavioral model only. Its mapping to the platform's 128x64 register-file macros is not written, so the banks and the other large tables cannot go through the layout flow yet |
-| Layout and synthesis | `make pnr` and `make synth` do not exist yet. No unit layout has completed, so the 575 MHz clock is not yet shown by timing after placement |
+| Layout and synthesis | `make pnr` and `make synth` do not exist yet. `syn/pnr.sh inr_csr` routed inr_csr with positive setup and hold slack at WC and BC and no DRC. Every unit with a memory over 4,096 bits is refused by the flow until the RAM wrapper maps to macros, inr_xbar synthesizes to about 225,000 cells and needs a reduced layout size, and the 575 MHz clock is not yet shown after placement for any other unit |
 | Coverage and formal | Not yet built. cocotb-coverage is not installed yet, because no test defines cover points |
 | Mutants in CI | The table holds 30 rows (two proved equivalent or re-pointed after a first run). Its complete run on the final tree has not been made, so it is not part of CI |
 | Stored marker in read-back | A read-back of a word written by a RESULT store reports the marker as the saturated flag alone, because the read-back response has no field for it. A field of its own is the intended form |
