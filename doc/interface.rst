@@ -121,6 +121,31 @@ its upward partial in the accumulation type. A RESULT carries the group's
 type. The engine accumulates every floating-point type in FP32 and narrows the
 final result to the group's type when it multicasts it.
 
+Narrowing rounds to nearest, ties to even, and keeps subnormals. The rules
+at the edges of each format are listed in the following table, where the
+largest finite values are 3.3895e38 (BF16), 65,504 (FP16), 448 (E4M3) and
+57,344 (E5M2).
+
+=====================================  =======================  ===========================
+FP32 value                             BF16 and FP16            E4M3 and E5M2
+=====================================  =======================  ===========================
+Finite, rounds beyond the largest      Infinity of its sign,    Largest finite of its sign,
+finite value                           flags overflow and       flags saturated and inexact
+                                       inexact
+Infinity                               Infinity of its sign     E5M2: infinity of its sign.
+                                                                E4M3: 448 of its sign, flag
+                                                                saturated
+NaN                                    Canonical NaN            Canonical NaN
+Finite, not exact in the type          Rounded, flag inexact    Rounded, flag inexact
+=====================================  =======================  ===========================
+
+The canonical NaNs are 0x7FC0 (BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E
+(E5M2), and a narrowed NaN raises flag invalid. The flags of a narrowed
+packet are the OR of the flags of the FP32 result and those raised by
+narrowing its elements. A RESULT received in a narrow type is widened
+exactly, stored in FP32 and narrowed again for its multicast, so its
+elements come back with the bits they arrived with.
+
 Header and length errors
 ------------------------
 
@@ -201,6 +226,12 @@ Every outgoing header carries the group, the operation's sequence number and
 the group's operator. Data packets carry the element count of the operation.
 Header-only packets carry the group's type and an element count of 0.
 
+A retransmit request is one multicast packet. Its replication bitmap is the
+children mask with the bits of the children whose contributions have arrived
+cleared, so every missing child gets one copy and no other child gets one.
+An upward resend reads the partial back from the slot and is sent as the
+upward partial was.
+
 TUSER is constant for a packet except for the discard flag. Its fields are
 listed in the following table.
 
@@ -235,7 +266,9 @@ operator         Sum, min or max
 quota            Slots reserved for the group, 0 to 512
 ===============  ==========================================================
 
-A created group starts with its window base at sequence 0. Its state is
+A created group starts with its window base at the sequence written in
+GRP_BASE, normally 0. A control plane that restarts a group on a running tree
+writes the sequence its children will send next. Its state is
 ACTIVE until a destroy command, then CLOSING, and then FREE again.
 
 Window
@@ -401,7 +434,11 @@ re-arm.
 RETENTION must be at least four times TIMEOUT. A shorter retention can
 release a result before a child that lost it has exhausted its retries, and
 that child then gets a stale NACK and aborts an operation that its siblings
-completed.
+completed. The register file therefore refuses a write that would break the
+rule: a write of TIMEOUT above a quarter of RETENTION, or of RETENTION below
+four times TIMEOUT, leaves the register unchanged and answers SLVERR. The
+comparison uses the values after the lower limit of 1,024 is applied. To
+raise both, software writes RETENTION first.
 
 An operation entering RETAIN arms its slot's retention deadline. At expiry the
 entry is released if it is still in RETAIN with the same slot.
@@ -438,7 +475,7 @@ in the following table.
 =======  ===============  ==================================================================
 Command  Group state      Outcome
 =======  ===============  ==================================================================
-Create   FREE             Quota reserved, base 0, every entry IDLE, ACTIVE, status OK.
+Create   FREE             Quota reserved, base GRP_BASE, every entry IDLE, ACTIVE, status OK.
                           NO_QUOTA if the quota exceeds the unreserved slots. BAD_CONFIG if
                           the children mask is zero or the type or operator code is invalid
 Create   ACTIVE           Status EXISTS
@@ -485,6 +522,7 @@ Offset   Name              Access  Reset         Fields
 0x114    GRP_CMD           WO      0             1:0 command: 1 create, 2 destroy, 3 query.
                                                  A write while busy answers SLVERR and is ignored
 0x118    GRP_STATUS        RO      0             0 busy, 7:4 status, 9:8 group state
+0x11C    GRP_BASE          RW      0             15:0 window base of a created group
 0x200    FAULT_HEAD0       RO      0             31 valid, 28:24 kind, 9:0 group
 0x204    FAULT_HEAD1       RO      0             15:0 sequence, 24:16 slot
 0x208    FAULT_HEAD2       RO      0             5:0 rank
@@ -605,6 +643,9 @@ A fault record and a pop in the same cycle             Both take effect
 A replay and a later merge into the same slot          Cannot meet, because replays wait for the
                                                        data-complete bit and the bitmap is full
 Packets of one operation on different egress ports     Order free
+A contribution that opens an operation and a slot      A slot becomes free for allocation a few cycles
+release, with no other slot free                       after its release event. The contribution gets
+                                                       the slot or a no-slot NACK. Order free
 =====================================================  ================================================
 
 Reset
