@@ -118,8 +118,6 @@ package inr_egress_pkg;
     return crc32c_header(hdr[CRC_IN_W-1:0]);
   endfunction
 
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // A unicast destination is the port number in the low bits of dest
   function automatic logic [EGRESS_USER_W-1:0] tuser_of(input logic multicast,
                                                         input rank_mask_t dest);
@@ -136,13 +134,17 @@ package inr_egress_pkg;
 
   // The CRC is affine in its input, so the flags of a root multicast, known
   // only once every beat is final, are folded into a CRC computed with zero
-  // flags by XOR with one constant per flag bit.
+  // flags by XOR with one constant per flag bit. The constants use the serial
+  // form because Verilator rebuilds CRC_MATRIX on every constant call of the
+  // parity form, which costs minutes of elaboration.
   function automatic logic [CRC_W-1:0] flag_bit_crc(input logic [1:0] flag_bit);
     wire_hdr_t hdr;
     hdr                 = '0;
     hdr.flags[flag_bit] = 1'b1;
-    return header_crc(hdr) ^ header_crc('0);
+    return crc32c_serial(hdr[CRC_IN_W-1:0]) ^ crc32c_serial('0);
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam logic [CRC_W-1:0] FLAG_CRC_0 = flag_bit_crc(0);
   localparam logic [CRC_W-1:0] FLAG_CRC_1 = flag_bit_crc(1);
