@@ -285,25 +285,69 @@ arithmetic, and the two wheels alternate when both fire.
 Memories
 ========
 
-The memories behind ``inr_ram_1r1w`` are listed in the following table.
+Every array of more than 4,096 bits is built from the register-file macros
+of the ASAP7 platform, tiled in depth and width inside ``inr_ram_1r1w``.
+Smaller arrays are flop arrays with a registered read. The macros are listed
+in the following table. The wrapper takes the kind that gives the smallest
+total footprint for its size.
 
-==========================  =====  ==============  ================================
-Memory                      Count  Size            Unit
-==========================  =====  ==============  ================================
-Accumulator words           4      4,096 x 1,172   inr_bank
-Beat buffer                 4      24 x 1,024      inr_bank
-Payload queue               8      16 x 1,024+     inr_ingress (two per slice)
-Group context table         1      1,024 entries   inr_ctx
-Slot track table            1      512 entries     inr_track
-Free list and owner table   2      512 entries     inr_slot
-Pending sends               1      512 entries     inr_egress
-Slot deadlines              1      512 x 65        inr_retx
-Re-armed deadlines          1      512 x 32        inr_retx
-Group deadlines             1      1,024 x 51      inr_retx
-==========================  =====  ==============  ================================
+====================  ====  ====  ================
+Macro                 Rows  Bits  Footprint (µm)
+====================  ====  ====  ================
+fakeregfile_128x64    128   64    8.36 x 33.60
+fakeregfile_64x64     64    64    8.36 x 28.00
+fakeregfile_32x46     32    46    6.08 x 16.80
+====================  ====  ====  ================
 
-The wrapper is a behavioral model in every build so far. Mapping it to the
-platform's 128x64 register-file macros in the layout flow is not done.
+Every macro has a read port (``rclk``, ``ren_in``, ``raddr_in``,
+``rdata_out``) and a write port with a bit mask (``wclk``, ``wen_in``,
+``waddr_in``, ``wdata_in``, ``wmask_in``). Both clocks are tied to the core
+clock. The read address is sampled at the clock edge and the data leaves
+0.218 ns after that edge, so the macro's read already has the wrapper's
+one-cycle timing and no output register is added. The cost falls on the next
+stage. A read of a tiled array passes the clock-to-output delay and a
+row-select multiplexer (one level per doubling of the row count) before its
+first register. The accumulator words have 32 rows, so five levels of
+multiplexer sit in the bank's macro-output stage.
+
+Only the macro row that holds the address is enabled for a read or a write.
+The output of a macro holds its last read while ``ren_in`` is low, and the
+row select is registered with the read, so ``o_rd_data`` holds between reads
+as the flop array does. Pad bits of the last column are written with their
+mask low and never read.
+
+A read of the address written at the same edge returns the old contents.
+The flop array does this by construction and the macro models do it because
+the two ports are clocked from separate edges. The Liberty view of the macros
+states no rule for this case, so the models' rule is an assumption of the
+design.
+
+The memories behind ``inr_ram_1r1w`` and their tiling are listed in the
+following table.
+
+==========================  =====  ==============  ==========  ========
+Memory                      Count  Size            Macro       Tiles
+==========================  =====  ==============  ==========  ========
+Accumulator words           4      4,096 x 1,172   128x64      32 x 19
+Beat buffer                 4      24 x 1,024      32x46       1 x 23
+Payload queue               8      16 x 1,024      32x46       1 x 23
+Group context table         1      1,024 x 242     128x64      8 x 4
+Slot track table            1      512 x 125       128x64      4 x 2
+Free list ring              1      512 x 13        128x64      4 x 1
+Slot return table           1      512 x 77        128x64      4 x 2
+Owner table                 1      512 x 26        128x64      4 x 1
+Pending sends               1      512 x 133       128x64      4 x 3
+Slot deadlines              1      512 x 65        128x64      4 x 2
+Re-armed deadlines          1      512 x 32        128x64      4 x 1
+Group deadlines             1      1,024 x 51      128x64      8 x 1
+==========================  =====  ==============  ==========  ========
+
+Tiles are given as rows by columns of macros per memory.
+
+The project's own behavioral models of the macros are in ``rtl/macros``. They
+are listed in ``inr_macros.f``, which the file lists of simulation and lint
+include and the layout flow leaves out, because synthesis takes the macros
+as black boxes from their Liberty views.
 
 Budgets
 =======

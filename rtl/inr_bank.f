@@ -1,4 +1,5 @@
 inr_pkg.sv
+-f inr_macros.f
 inr_ram_1r1w.sv
 inr_bank_pkg.sv
 inr_secded_enc.sv

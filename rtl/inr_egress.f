@@ -1,5 +1,6 @@
 inr_pkg.sv
 inr_fifo.sv
+-f inr_macros.f
 inr_ram_1r1w.sv
 inr_egress_pkg.sv
 inr_egress_ctx.sv

@@ -1,6 +1,7 @@
 inr_pkg.sv
 inr_ingress_pkg.sv
 inr_fifo.sv
+-f inr_macros.f
 inr_ram_1r1w.sv
 inr_widen.sv
 inr_ingress_parse.sv

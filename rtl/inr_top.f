@@ -10,6 +10,7 @@ inr_alu_lane.sv
 inr_alu.sv
 inr_alu_narrow_lane.sv
 inr_alu_narrow.sv
+-f inr_macros.f
 inr_ram_1r1w.sv
 inr_secded_enc.sv
 inr_secded_dec.sv

@@ -8,7 +8,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*//' $(RTL_DIR)/$(DESIGN_NAME).f))
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v -e '^\s*//' -e '^\s*-f ' $(RTL_DIR)/$(DESIGN_NAME).f))
 export SDC_FILE      = $(SYN_DIR)/constraint.sdc
 
 # ==============================================================================
@@ -21,6 +21,13 @@ endif
 ifeq ($(DESIGN_NAME),inr_alu)
 export VERILOG_TOP_PARAMS = NUM_LANES 4
 endif
+
+# ==============================================================================
+# Register-file macros behind inr_ram_1r1w
+# ==============================================================================
+
+export ADDITIONAL_LEFS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/fakeregfile_$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(macro).lib)
 
 # ==============================================================================
 # Synthesis

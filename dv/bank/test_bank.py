@@ -11,10 +11,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import bench
+from env.memory import AccumulatorRam
 from bank_model import (
     BEAT_META, FINAL_EVT, FINAL_BIT, LANES, META_CHECK_LSB, META_LSB, OP_MAX, OP_MIN,
     OP_SUM, PAIR_BITS, PAIR_DATA_BITS, RDREQ, RDRSP, SLOT_EVT, SLOT_EVT_POISON, SLOT_FREE,
-    BankModel, bank_beats, pack, pack_lanes, unpack, unpack_lanes, word_index,
+    BankModel, bank_beats, pack, pack_lanes, unpack, unpack_lanes,
 )
 
 BANK_ID = bench.PARAMETERS["BANK_ID"]
@@ -96,6 +97,7 @@ def make_beat(slot, gen, beat, op=OP_SUM, is_int=0, data=None, child_count=1, st
 class BankEnv:
     def __init__(self, dut):
         self.dut = dut
+        self.ram = AccumulatorRam.of_bank(dut.u_bank)
         self.model = BankModel(BANK_ID, NUM_SLOTS)
         self.cycle = 0
         self.beats = deque()
@@ -378,16 +380,10 @@ class BankEnv:
     # ---------------------------------------------------------- memory access
 
     def ram_word(self, slot, beat):
-        return value(self.dut.u_bank.u_ram.mem_r[word_index(slot, beat)])
-
-    def set_ram_word(self, slot, beat, word):
-        self.dut.u_bank.u_ram.mem_r[word_index(slot, beat)].value = word
+        return self.ram.read(slot, beat)
 
     def flip(self, slot, beat, *bits):
-        word = self.ram_word(slot, beat)
-        for bit in bits:
-            word ^= 1 << bit
-        self.set_ram_word(slot, beat, word)
+        self.ram.flip(slot, beat, *bits)
 
 
 def words_of(slot):

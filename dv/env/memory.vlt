@@ -1,7 +1,7 @@
 // ==============================================================================
-// public.vlt : RAM arrays open to the error-injection tests
+// memory.vlt : register-file model arrays open to error injection
 // ==============================================================================
 
 `verilator_config
 
-public_flat_rw -module "inr_ram_1r1w" -var "mem_r"
+public_flat_rw -module "fakeregfile_*" -var "mem"
