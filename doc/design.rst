@@ -88,26 +88,28 @@ deep, the fault-record queue four and the truncation-event queue two.
 Crossbar
 ========
 
-The crossbar keeps one queue of two beats per (ingress, bank) pair and a
-two-entry output queue per bank, for about two cycles of latency. Each bank
-grants one ingress per cycle, round robin from the ingress after the last
-winner. An ingress is ready when every one of its queues has room.
+The crossbar keeps one queue of two beats per ingress and a two-entry output
+queue per bank, for about two cycles of latency. The bank of a beat is
+computed as it enters the queue and is stored beside it. Each bank grants one
+ingress per cycle, round robin from the ingress after the last winner, and
+the granted head leaves its queue. A head that waits for a busy bank blocks
+the beats behind it.
 
-One queue per ingress was measured against one per pair in the crossbar
-bench, with four ingresses sending 32-beat operations of random slots and the
-banks always ready. The figures are listed in the following table (make test
-BENCH=xbar).
+The throughput was measured in the crossbar bench, with four ingresses
+sending 32-beat operations of random slots and the banks always ready. The
+figures are listed in the following table (make test BENCH=xbar).
 
-=======================================  =====================  ======================
-Traffic                                  One queue per ingress  One queue per pair
-=======================================  =====================  ======================
-Four children of a slot in lockstep      3.656 beats/cycle      3.859 beats/cycle
-Random start offsets                     3.737 beats/cycle      3.875 beats/cycle
-=======================================  =====================  ======================
+=======================================  ===================
+Traffic                                  Throughput
+=======================================  ===================
+Four children of a slot in lockstep      3.656 beats/cycle
+Random start offsets                     3.737 beats/cycle
+=======================================  ===================
 
-Both clear the 2.72 beats per cycle that the throughput target needs, and the
-per-pair queues are kept because they are faster in both cases, at the cost
-of 16 queues instead of 4.
+Both clear the 2.72 beats per cycle that the throughput target needs. One
+queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
+same bench, about 5% more, for four times the queue registers, and was
+dropped.
 
 Bank
 ====

@@ -5,7 +5,6 @@
 module inr_xbar
   import inr_pkg::*;
 #(
-    parameter int PORT_QUEUES = BANKS,
     parameter int QUEUE_DEPTH = 2
 ) (
     input logic i_clk,
@@ -25,77 +24,57 @@ module inr_xbar
   localparam int PORT_W = $clog2(PORTS);
   localparam int OUT_DEPTH = 2;
 
-  // One queue per port, or one per (port, bank) pair
-  if (PORT_QUEUES != 1 && PORT_QUEUES != BANKS) begin : g_queues_check
-    $error("inr_xbar: PORT_QUEUES must be 1 or BANKS");
-  end
+  typedef struct packed {
+    logic [BANK_SEL_W-1:0] bank;
+    beat_t                 beat;
+  } entry_t;
 
   // ============================================================================
   // Port queues
   // ============================================================================
 
-  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_push;
-  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_space;
-  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_valid;
-  logic  [PORTS-1:0][PORT_QUEUES-1:0] queue_pop;
-  beat_t [PORTS-1:0][PORT_QUEUES-1:0] queue_head;
+  logic   [PORTS-1:0]            queue_valid;
+  logic   [PORTS-1:0]            queue_pop;
+  entry_t [PORTS-1:0]            queue_head;
 
   // Requests and grants, indexed [bank][port]
-  logic  [BANKS-1:0][      PORTS-1:0] request;
-  logic  [BANKS-1:0][      PORTS-1:0] grant;
+  logic   [BANKS-1:0][PORTS-1:0] request;
+  logic   [BANKS-1:0][PORTS-1:0] grant;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic [BANK_SEL_W-1:0] in_bank;
+    entry_t entry;
 
-    assign in_bank = bank_of(i_beat[port].meta.slot, i_beat[port].meta.beat);
+    // The bank is worked out on entry to keep the adder off the grant path
+    assign entry.bank = bank_of(i_beat[port].meta.slot, i_beat[port].meta.beat);
+    assign entry.beat = i_beat[port];
 
-    // Ready ignores the beat and needs room in every queue of the port
-    assign o_beat_ready[port] = &queue_space[port];
+    /* verilator lint_off PINCONNECTEMPTY */
+    inr_fifo #(
+        .DEPTH(QUEUE_DEPTH),
+        .T    (entry_t)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_beat_valid[port]),
+        .o_ready(o_beat_ready[port]),
+        .i_data (entry),
+        .o_valid(queue_valid[port]),
+        .i_ready(queue_pop[port]),
+        .o_data (queue_head[port]),
+        .o_count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
-    for (genvar queue = 0; queue < PORT_QUEUES; queue++) begin : g_queue
-      assign queue_push[port][queue] = i_beat_valid[port] && o_beat_ready[port] &&
-          (PORT_QUEUES == 1 || in_bank == BANK_SEL_W'(queue));
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      inr_fifo #(
-          .DEPTH(QUEUE_DEPTH),
-          .T    (beat_t)
-      ) u_queue (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_valid(queue_push[port][queue]),
-          .o_ready(queue_space[port][queue]),
-          .i_data (i_beat[port]),
-          .o_valid(queue_valid[port][queue]),
-          .i_ready(queue_pop[port][queue]),
-          .o_data (queue_head[port][queue]),
-          .o_count()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-    end
-
-    // Requests from the queue heads
+    // Requests from the queue head
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_request
-      if (PORT_QUEUES == 1) begin : g_shared
-        assign request[bank][port] = queue_valid[port][0] && bank_of(
-            queue_head[port][0].meta.slot, queue_head[port][0].meta.beat
-        ) == BANK_SEL_W'(bank);
-      end else begin : g_split
-        assign request[bank][port] = queue_valid[port][bank];
-      end
+      assign request[bank][port] = queue_valid[port] && queue_head[port].bank == BANK_SEL_W'(bank);
     end
 
-    // Pops from the grants
-    for (genvar queue = 0; queue < PORT_QUEUES; queue++) begin : g_pop
-      if (PORT_QUEUES == 1) begin : g_shared
-        always_comb begin
-          queue_pop[port][queue] = 1'b0;
-          for (int bank = 0; bank < BANKS; bank++) begin
-            queue_pop[port][queue] = queue_pop[port][queue] | grant[bank][port];
-          end
-        end
-      end else begin : g_split
-        assign queue_pop[port][queue] = grant[queue][port];
+    // Pop on a grant from any bank
+    always_comb begin
+      queue_pop[port] = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        queue_pop[port] = queue_pop[port] | grant[bank][port];
       end
     end
   end
@@ -133,7 +112,7 @@ module inr_xbar
       else if (any && out_space) priority_r <= winner + 1'b1;
     end
 
-    assign selected = queue_head[winner][bank%PORT_QUEUES];
+    assign selected = queue_head[winner].beat;
 
     /* verilator lint_off PINCONNECTEMPTY */
     inr_fifo #(
@@ -173,17 +152,14 @@ module inr_xbar
 
 `ifndef SYNTHESIS
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
-    // A shared queue has one head, granted by one bank at most
-    if (PORT_QUEUES == 1) begin : g_shared
-      logic [BANKS-1:0] grants;
+    logic [BANKS-1:0] grants;
 
-      for (genvar bank = 0; bank < BANKS; bank++) begin : g_column
-        assign grants[bank] = grant[bank][port];
-      end
-
-      a_one_grant_per_port :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grants));
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_column
+      assign grants[bank] = grant[bank][port];
     end
+
+    a_one_grant_per_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grants));
 
     a_input_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

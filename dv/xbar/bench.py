@@ -1,8 +1,7 @@
 # ==============================================================================
-# bench.py : crossbar unit testbench, both queue organisations
+# bench.py : crossbar unit testbench
 # ==============================================================================
 
-TOPLEVEL = "tb_xbar"
+TOPLEVEL = "inr_xbar"
 FILELISTS = ["inr_xbar.f"]
-EXTRA_SOURCES = ["tb_xbar.sv"]
 TEST_MODULES = ["test_xbar"]

@@ -1,5 +1,5 @@
 # ==============================================================================
-# test_xbar.py : inr_xbar unit tests for both queue organisations
+# test_xbar.py : inr_xbar unit tests
 # ==============================================================================
 
 import os
@@ -17,7 +17,6 @@ BANKS = 4
 BEAT_W = BEAT_META_T.width + BEAT_DATA_W
 PACKET_BEATS = 32
 TARGET_RATE = 2.72
-SIDES = ("shared", "split")
 
 
 def value(signal):
@@ -45,20 +44,15 @@ def make_beat(port, sequence, slot, beat):
 
 
 # ==============================================================================
-# Sources, sinks and checks for one crossbar
+# Sources, sinks and checks
 # ==============================================================================
 
 
-class Side:
-    def __init__(self, dut, name, rng):
-        self.name = name
-        self.rng = rng
-        self.beat_valid = getattr(dut, f"i_{name}_beat_valid")
-        self.beat_ready = getattr(dut, f"o_{name}_beat_ready")
-        self.beat = getattr(dut, f"i_{name}_beat")
-        self.bank_valid = getattr(dut, f"o_{name}_bank_valid")
-        self.bank_ready = getattr(dut, f"i_{name}_bank_ready")
-        self.bank_beat = getattr(dut, f"o_{name}_bank_beat")
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
 
         self.gap_prob = 0.0
         self.bank_ready_prob = 1.0
@@ -78,9 +72,9 @@ class Side:
     def queue(self, port, slot, beat):
         self.pending[port].append((slot, beat))
 
-    def drive(self, cycle):
+    def drive(self):
         if self.traffic:
-            self.traffic.refill(self, cycle)
+            self.traffic.refill(self, self.cycle)
         valid = 0
         packed = 0
         for port in range(PORTS):
@@ -94,17 +88,17 @@ class Side:
                 sequence, slot, beat = self.holding[port]
                 valid |= 1 << port
                 packed |= make_beat(port, sequence, slot, beat) << (port * BEAT_W)
-        self.beat_valid.value = valid
-        self.beat.value = packed
+        self.dut.i_beat_valid.value = valid
+        self.dut.i_beat.value = packed
         ready = 0
         for bank in range(BANKS):
             if self.bank_ready_prob >= 1.0 or self.rng.random() < self.bank_ready_prob:
                 ready |= 1 << bank
-        self.bank_ready.value = ready
+        self.dut.i_bank_ready.value = ready
         self.ready_now = ready
 
-    def sample(self, cycle):
-        ready_in = value(self.beat_ready)
+    def sample(self):
+        ready_in = value(self.dut.o_beat_ready)
         for port in range(PORTS):
             if self.holding[port] is not None and (ready_in >> port) & 1:
                 sequence, slot, beat = self.holding[port]
@@ -112,12 +106,12 @@ class Side:
                 self.sent.setdefault(pair, []).append(sequence)
                 self.holding[port] = None
                 if self.traffic:
-                    self.traffic.accepted(self, port, beat, cycle)
+                    self.traffic.accepted(self, port, beat, self.cycle)
 
-        valid = value(self.bank_valid)
+        valid = value(self.dut.o_bank_valid)
         if not valid & self.ready_now:
             return
-        packed = value(self.bank_beat)
+        packed = value(self.dut.o_bank_beat)
         for bank in range(BANKS):
             if not (valid >> bank) & 1 & (self.ready_now >> bank):
                 continue
@@ -126,17 +120,14 @@ class Side:
             port = word & 0xFFFFFFFF
             sequence = (word >> 32) & 0xFFFFFFFF
             if bank_of(meta["slot"], meta["beat"]) != bank:
-                self.error(f"bank {bank} got slot {meta['slot']} beat {meta['beat']}")
+                self.errors.append(f"bank {bank} got slot {meta['slot']} beat {meta['beat']}")
             if meta["gen"] != sequence % 16:
-                self.error(f"bank {bank} got a beat with its fields mixed")
+                self.errors.append(f"bank {bank} got a beat with its fields mixed")
             self.received.setdefault((port, bank), []).append(sequence)
             self.grants[bank].append(port)
             self.out_beats += 1
-            if self.window and self.window[0] <= cycle < self.window[1]:
+            if self.window and self.window[0] <= self.cycle < self.window[1]:
                 self.window_beats += 1
-
-    def error(self, text):
-        self.errors.append(f"{self.name}: {text}")
 
     def idle(self):
         return not any(self.pending) and all(h is None for h in self.holding) and (
@@ -147,26 +138,16 @@ class Side:
         for pair, sent in self.sent.items():
             got = self.received.get(pair, [])
             assert got == sent, (
-                f"{self.name}: port {pair[0]} bank {pair[1]} sent {len(sent)} beats, "
+                f"port {pair[0]} bank {pair[1]} sent {len(sent)} beats, "
                 f"got {len(got)}, order or content differs")
         extra = set(self.received) - set(self.sent)
-        assert not extra, f"{self.name}: beats for pairs never sent {extra}"
-
-
-class Bench:
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.sides = {name: Side(dut, name, random.Random(seed + index))
-                      for index, name in enumerate(SIDES)}
-        self.cycle = 0
+        assert not extra, f"beats for pairs never sent {extra}"
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
-        for side in self.sides.values():
-            side.beat_valid.value = 0
-            side.beat.value = 0
-            side.bank_ready.value = 0
+        self.dut.i_beat_valid.value = 0
+        self.dut.i_beat.value = 0
+        self.dut.i_bank_ready.value = 0
         self.dut.i_rst_n.value = 0
         for _ in range(5):
             await RisingEdge(self.dut.i_clk)
@@ -177,22 +158,19 @@ class Bench:
         while True:
             await RisingEdge(self.dut.i_clk)
             self.cycle += 1
-            for side in self.sides.values():
-                side.drive(self.cycle)
+            self.drive()
             await ReadOnly()
             if value(self.dut.i_rst_n):
-                for side in self.sides.values():
-                    side.sample(self.cycle)
+                self.sample()
 
     async def drain(self, limit=100000):
         for _ in range(limit):
-            if all(side.idle() for side in self.sides.values()):
+            if self.idle():
                 break
             await RisingEdge(self.dut.i_clk)
         for _ in range(20):
             await RisingEdge(self.dut.i_clk)
-        for side in self.sides.values():
-            side.check()
+        self.check()
 
 
 # ==============================================================================
@@ -224,9 +202,9 @@ class PacketTraffic:
             self.slots.append(self.rng.randrange(512))
         return self.slots[index]
 
-    def refill(self, side, cycle):
+    def refill(self, bench, cycle):
         for port in range(PORTS):
-            if side.pending[port] or side.holding[port] is not None:
+            if bench.pending[port] or bench.holding[port] is not None:
                 continue
             if self.started[port] != self.done[port] or cycle < self.next_start[port]:
                 continue
@@ -235,9 +213,9 @@ class PacketTraffic:
             slot = self.slot_for(port, self.started[port])
             self.started[port] += 1
             for beat in range(PACKET_BEATS):
-                side.queue(port, slot, beat)
+                bench.queue(port, slot, beat)
 
-    def accepted(self, side, port, beat, cycle):
+    def accepted(self, bench, port, beat, cycle):
         if beat == PACKET_BEATS - 1:
             self.done[port] += 1
             self.next_start[port] = cycle + 2
@@ -245,18 +223,16 @@ class PacketTraffic:
 
 async def measure(dut, name, lockstep, cycles=3000, warmup=300):
     bench = Bench(dut, seed_of(name))
-    for side in bench.sides.values():
-        side.traffic = PacketTraffic(random.Random(seed_of(name) + 1), lockstep)
-        side.window = (warmup, warmup + cycles)
+    bench.traffic = PacketTraffic(random.Random(seed_of(name) + 1), lockstep)
+    bench.window = (warmup, warmup + cycles)
     await bench.start()
     while bench.cycle < warmup + cycles:
         await RisingEdge(dut.i_clk)
-    rates = {name: side.window_beats / cycles for name, side in bench.sides.items()}
-    for side in bench.sides.values():
-        side.traffic = None
-        side.pending = [deque() for _ in range(PORTS)]
+    rate = bench.window_beats / cycles
+    bench.traffic = None
+    bench.pending = [deque() for _ in range(PORTS)]
     await bench.drain()
-    return rates
+    return rate
 
 
 # ==============================================================================
@@ -268,30 +244,27 @@ async def measure(dut, name, lockstep, cycles=3000, warmup=300):
 async def test_order_and_integrity(dut):
     """Random beats with gaps and bank backpressure arrive once, in order, at their bank."""
     bench = Bench(dut, seed_of("order"))
-    for side in bench.sides.values():
-        side.gap_prob = 0.3
-        side.bank_ready_prob = 0.6
-        for port in range(PORTS):
-            for _ in range(600):
-                side.queue(port, side.rng.randrange(512), side.rng.randrange(32))
+    bench.gap_prob = 0.3
+    bench.bank_ready_prob = 0.6
+    for port in range(PORTS):
+        for _ in range(600):
+            bench.queue(port, bench.rng.randrange(512), bench.rng.randrange(32))
     await bench.start()
     await bench.drain()
-    for side in bench.sides.values():
-        assert side.out_beats == PORTS * 600
+    assert bench.out_beats == PORTS * 600
 
 
 @cocotb.test()
 async def test_same_bank_bursts(dut):
     """Long runs to one bank from every port, then to every bank from one port."""
     bench = Bench(dut, seed_of("bursts"))
-    for side in bench.sides.values():
-        side.bank_ready_prob = 0.8
-        for port in range(PORTS):
-            for index in range(300):
-                slot = side.rng.randrange(128) * 4
-                side.queue(port, slot, (index // 50) * 4 % 32)
-        for index in range(400):
-            side.queue(0, 3, index % 32)
+    bench.bank_ready_prob = 0.8
+    for port in range(PORTS):
+        for index in range(300):
+            slot = bench.rng.randrange(128) * 4
+            bench.queue(port, slot, (index // 50) * 4 % 32)
+    for index in range(400):
+        bench.queue(0, 3, index % 32)
     await bench.start()
     await bench.drain()
 
@@ -300,88 +273,76 @@ async def test_same_bank_bursts(dut):
 async def test_round_robin(dut):
     """Every bank serves competing ports in strict rotation."""
     bench = Bench(dut, seed_of("rr"))
-    for side in bench.sides.values():
-        for port in range(PORTS):
-            for index in range(400):
-                side.queue(port, 4 * side.rng.randrange(128) + 1, 3 + 4 * (index % 8))
+    for port in range(PORTS):
+        for index in range(400):
+            bench.queue(port, 4 * bench.rng.randrange(128) + 1, 3 + 4 * (index % 8))
     await bench.start()
     await bench.drain()
-    for side in bench.sides.values():
-        grants = side.grants[0]
-        assert len(grants) == PORTS * 400
-        steady = grants[8:-8]
-        for start in range(len(steady) - PORTS + 1):
-            window = steady[start:start + PORTS]
-            assert len(set(window)) == PORTS, f"{side.name}: grants {window} not rotating"
+    grants = bench.grants[0]
+    assert len(grants) == PORTS * 400
+    steady = grants[8:-8]
+    for start in range(len(steady) - PORTS + 1):
+        window = steady[start:start + PORTS]
+        assert len(set(window)) == PORTS, f"grants {window} not rotating"
 
 
 @cocotb.test()
 async def test_round_robin_backpressure(dut):
     """Under random bank backpressure a waiting port sees at most three other grants."""
-    bench2 = Bench(dut, seed_of("rr2"))
-    for side in bench2.sides.values():
-        side.bank_ready_prob = 0.5
-        for port in range(PORTS):
-            for index in range(300):
-                side.queue(port, 4 * side.rng.randrange(128) + 2, 2 + 4 * (index % 8))
-    await bench2.start()
-    await bench2.drain()
-    for side in bench2.sides.values():
-        grants = side.grants[0][8:-8]
-        for port in range(PORTS):
-            positions = [i for i, granted in enumerate(grants) if granted == port]
-            gaps = [b - a for a, b in zip(positions, positions[1:])]
-            assert max(gaps) <= PORTS, f"{side.name}: port {port} waited {max(gaps) - 1} grants"
+    bench = Bench(dut, seed_of("rr2"))
+    bench.bank_ready_prob = 0.5
+    for port in range(PORTS):
+        for index in range(300):
+            bench.queue(port, 4 * bench.rng.randrange(128) + 2, 2 + 4 * (index % 8))
+    await bench.start()
+    await bench.drain()
+    grants = bench.grants[0][8:-8]
+    for port in range(PORTS):
+        positions = [i for i, granted in enumerate(grants) if granted == port]
+        gaps = [b - a for a, b in zip(positions, positions[1:])]
+        assert max(gaps) <= PORTS, f"port {port} waited {max(gaps) - 1} grants"
 
 
 @cocotb.test()
 async def test_reset_in_traffic(dut):
     """Reset in mid-traffic empties the crossbar, and traffic resumes cleanly."""
     bench = Bench(dut, seed_of("reset"))
-    for side in bench.sides.values():
-        side.bank_ready_prob = 0.3
-        for port in range(PORTS):
-            for _ in range(200):
-                side.queue(port, side.rng.randrange(512), side.rng.randrange(32))
+    bench.bank_ready_prob = 0.3
+    for port in range(PORTS):
+        for _ in range(200):
+            bench.queue(port, bench.rng.randrange(512), bench.rng.randrange(32))
     await bench.start()
     for _ in range(150):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 0
     await RisingEdge(dut.i_clk)
-    for side in bench.sides.values():
-        side.pending = [deque() for _ in range(PORTS)]
-        side.holding = [None] * PORTS
-        side.sent.clear()
-        side.received.clear()
+    bench.pending = [deque() for _ in range(PORTS)]
+    bench.holding = [None] * PORTS
+    bench.sent.clear()
+    bench.received.clear()
     for _ in range(3):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
     await ReadOnly()
-    for side in bench.sides.values():
-        assert value(side.bank_valid) == 0, f"{side.name}: beats survived reset"
+    assert value(dut.o_bank_valid) == 0, "beats survived reset"
     await RisingEdge(dut.i_clk)
-    for side in bench.sides.values():
-        for port in range(PORTS):
-            for _ in range(200):
-                side.queue(port, side.rng.randrange(512), side.rng.randrange(32))
+    for port in range(PORTS):
+        for _ in range(200):
+            bench.queue(port, bench.rng.randrange(512), bench.rng.randrange(32))
     await bench.drain()
 
 
 @cocotb.test()
 async def test_throughput_lockstep(dut):
     """Sustained beats per cycle with the four children of each slot in lockstep."""
-    rates = await measure(dut, "lockstep", lockstep=True)
-    for name, rate in rates.items():
-        dut._log.info(f"lockstep, {name} queues: {rate:.3f} beats per cycle")
-    assert rates["split"] >= TARGET_RATE, rates
-    assert rates["split"] >= rates["shared"], "the shipped default is no longer the faster"
+    rate = await measure(dut, "lockstep", lockstep=True)
+    dut._log.info(f"lockstep: {rate:.3f} beats per cycle")
+    assert rate >= TARGET_RATE, rate
 
 
 @cocotb.test()
 async def test_throughput_random_offsets(dut):
     """Sustained beats per cycle with independent slots and random start offsets."""
-    rates = await measure(dut, "offsets", lockstep=False)
-    for name, rate in rates.items():
-        dut._log.info(f"random offsets, {name} queues: {rate:.3f} beats per cycle")
-    assert rates["split"] >= TARGET_RATE, rates
-    assert rates["split"] >= rates["shared"], "the shipped default is no longer the faster"
+    rate = await measure(dut, "offsets", lockstep=False)
+    dut._log.info(f"random offsets: {rate:.3f} beats per cycle")
+    assert rate >= TARGET_RATE, rate
