@@ -79,6 +79,7 @@ module inr_csr
   localparam logic [ADDR_W-1:0] ADDR_GRP_QUOTA = 12'h110;
   localparam logic [ADDR_W-1:0] ADDR_GRP_CMD = 12'h114;
   localparam logic [ADDR_W-1:0] ADDR_GRP_STATUS = 12'h118;
+  localparam logic [ADDR_W-1:0] ADDR_GRP_BASE = 12'h11C;
   localparam logic [ADDR_W-1:0] ADDR_FAULT_HEAD0 = 12'h200;
   localparam logic [ADDR_W-1:0] ADDR_FAULT_HEAD1 = 12'h204;
   localparam logic [ADDR_W-1:0] ADDR_FAULT_HEAD2 = 12'h208;
@@ -129,6 +130,11 @@ module inr_csr
     return (value < DATA_W'(MIN_TIMEOUT)) ? time_t'(MIN_TIMEOUT) : time_t'(value);
   endfunction
 
+  // Four times a time value, two bits wider so that nothing wraps
+  function automatic logic [TIME_W+1:0] times_four(input time_t value);
+    return {value, 2'b00};
+  endfunction
+
   // ============================================================================
   // Registers
   // ============================================================================
@@ -146,6 +152,7 @@ module inr_csr
   logic         [        2:0] grp_dtype_r;
   logic         [        1:0] grp_op_r;
   logic         [QUOTA_W-1:0] grp_quota_r;
+  seq_t                       grp_base_r;
 
   logic                       cmd_valid_r;
   cmd_t                       cmd_r;
@@ -212,13 +219,17 @@ module inr_csr
   logic write_known;
   logic write_cmd;
   logic write_refused;
+  logic write_low;
+  logic timeout_refused;
+  logic retention_refused;
+  logic time_refused;
 
   always_comb begin
     unique case (aw_addr_r)
       ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_TIMEOUT, ADDR_RETRIES, ADDR_RETENTION,
       ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_GRP_ID, ADDR_GRP_CHILDREN_LO,
       ADDR_GRP_CHILDREN_HI, ADDR_GRP_CONFIG, ADDR_GRP_QUOTA, ADDR_GRP_CMD, ADDR_GRP_STATUS,
-      ADDR_FAULT_HEAD0, ADDR_FAULT_HEAD1, ADDR_FAULT_HEAD2, ADDR_FAULT_POP, ADDR_FAULT_LEVEL,
+      ADDR_GRP_BASE, ADDR_FAULT_HEAD0, ADDR_FAULT_HEAD1, ADDR_FAULT_HEAD2, ADDR_FAULT_POP, ADDR_FAULT_LEVEL,
       ADDR_FAULT_OVERFLOW:
       write_known = 1'b1;
       default: write_known = is_counter(aw_addr_r[ADDR_W-1:2]);
@@ -227,7 +238,17 @@ module inr_csr
 
   assign write_cmd = write_exec && aw_addr_r == ADDR_GRP_CMD && !busy_r &&
       w_data_r[CMD_KIND_W-1:0] != '0;
-  assign write_refused = !write_known || (aw_addr_r == ADDR_GRP_CMD && busy_r);
+  // Retention of at least four timeouts, compared after the lower limit.
+  // Both limits are compared in parallel and the write data only selects.
+  assign write_low = w_data_r < DATA_W'(MIN_TIMEOUT);
+  assign timeout_refused = write_low ? times_four(time_t'(MIN_TIMEOUT)) > (TIME_W + 2)'(retention_r)
+      : times_four(w_data_r) > (TIME_W + 2)'(retention_r);
+  assign retention_refused = write_low ? (TIME_W + 2)'(MIN_TIMEOUT) < times_four(timeout_r)
+      : (TIME_W + 2)'(w_data_r) < times_four(timeout_r);
+  assign time_refused = (aw_addr_r == ADDR_TIMEOUT && timeout_refused)
+      || (aw_addr_r == ADDR_RETENTION && retention_refused);
+
+  assign write_refused = !write_known || (aw_addr_r == ADDR_GRP_CMD && busy_r) || time_refused;
 
   always_ff @(posedge i_clk) begin
     if (write_exec) b_resp_r <= write_refused ? RESP_SLVERR : RESP_OKAY;
@@ -248,11 +269,12 @@ module inr_csr
       grp_dtype_r    <= '0;
       grp_op_r       <= '0;
       grp_quota_r    <= '0;
+      grp_base_r     <= '0;
     end else if (write_exec) begin
       unique case (aw_addr_r)
-        ADDR_TIMEOUT:         timeout_r <= clamp_time(w_data_r);
+        ADDR_TIMEOUT:         if (!timeout_refused) timeout_r <= clamp_time(w_data_r);
         ADDR_RETRIES:         retries_r <= w_data_r[3:0];
-        ADDR_RETENTION:       retention_r <= clamp_time(w_data_r);
+        ADDR_RETENTION:       if (!retention_refused) retention_r <= clamp_time(w_data_r);
         ADDR_IRQ_ENABLE:      irq_enable_r <= w_data_r[0];
         ADDR_GRP_ID:          grp_id_r <= w_data_r[GROUP_W-1:0];
         ADDR_GRP_CHILDREN_LO: grp_children_r[DATA_W-1:0] <= w_data_r;
@@ -265,6 +287,7 @@ module inr_csr
           grp_op_r      <= w_data_r[CFG_OP_LSB+:2];
         end
         ADDR_GRP_QUOTA:       grp_quota_r <= w_data_r[QUOTA_W-1:0];
+        ADDR_GRP_BASE:        grp_base_r <= w_data_r[SEQ_W-1:0];
         default:              ;
       endcase
     end
@@ -319,6 +342,7 @@ module inr_csr
       cmd_r.dtype       <= dtype_e'(grp_dtype_r);
       cmd_r.op          <= op_e'(grp_op_r);
       cmd_r.quota       <= cmd_quota;
+      cmd_r.base        <= grp_base_r;
     end
   end
 
@@ -373,6 +397,7 @@ module inr_csr
         read_data[CFG_OP_LSB+:2]           = grp_op_r;
       end
       ADDR_GRP_QUOTA:       read_data[QUOTA_W-1:0] = grp_quota_r;
+      ADDR_GRP_BASE:        read_data[SEQ_W-1:0] = grp_base_r;
       ADDR_GRP_CMD:         read_data = '0;
       ADDR_GRP_STATUS: begin
         read_data[STAT_BUSY_BIT]      = busy_r;
@@ -486,6 +511,10 @@ module inr_csr
   a_config_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       timeout_r >= time_t'(MIN_TIMEOUT) && retention_r >= time_t'(MIN_TIMEOUT));
+
+  a_retention_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (TIME_W + 2)'(retention_r) >= times_four(timeout_r));
 `endif
 
 endmodule

@@ -277,6 +277,7 @@ module inr_ctx
     end else if (take_cmd) begin
       grant_evt.kind        = EVT_CMD;
       grant_evt.group       = i_cmd.group;
+      grant_evt.seq         = i_cmd.base;
       grant_evt.cmd         = i_cmd.kind;
       grant_evt.children    = i_cmd.children;
       grant_evt.parent_port = i_cmd.parent_port;

@@ -99,7 +99,8 @@ package inr_pipe_pkg;
   } evt_kind_e;
 
   // One event of any source. Header, send-done, slot-event, timer and command
-  // fields share group, seq, slot, gen, dtype, op and flags.
+  // fields share group, seq, slot, gen, dtype, op and flags. A command carries
+  // the window base of a create in seq.
   typedef struct packed {
     evt_kind_e      kind;
     ingress_t       port;
@@ -220,6 +221,7 @@ package inr_pipe_pkg;
     logic                      any_below;
     child_count_t              last_child;
     child_count_t              last_child_create;
+    logic                      older_create;
     cfg_check_t                check;
     cfg_check_t                check_create;
   } decide_in_t;

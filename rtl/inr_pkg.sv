@@ -304,7 +304,9 @@ package inr_pkg;
     CMD_QUERY   = 2'd3
   } cmd_kind_e;
 
+  // base sits at the top, so a packing without it leaves it zero
   typedef struct packed {
+    seq_t            base;
     cmd_kind_e       kind;
     group_t          group;
     rank_mask_t      children;

@@ -159,6 +159,7 @@ module inr_track
     end
     decide_in.last_child = merged.child_count - 1'b1;
     decide_in.last_child_create = decide_in_r.evt.child_count - 1'b1;
+    decide_in.older_create = seq_t'(evt.seq - decide_in_r.evt.seq) >= seq_t'(1 << (SEQ_W - 1));
 
     // Against the event now in the decision stage
     decide_in.same_group = decide_valid_r && decide_in_r.evt.kind != EVT_RELEASE

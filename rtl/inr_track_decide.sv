@@ -163,7 +163,7 @@ module inr_track_decide
   assign advance   = same_group ? i_last.ctx.base[3:0] - i_in.ctx.base[3:0] : 4'd0;
 
   always_comb begin
-    if (created_now) older = e.seq[SEQ_W-1];
+    if (created_now) older = i_in.older_create;
     else
       older = i_in.dist_window || (i_in.dist_older && !(i_in.dist_far && i_in.dist_low < advance));
     older = older && !in_window;
@@ -581,6 +581,7 @@ module inr_track_decide
               nc.op = e.op;
               nc.quota = e.quota;
               nc.own_left = e.quota;
+              nc.base = e.seq;
               unreserved = unreserved - e.quota;
               out.created = 1'b1;
             end

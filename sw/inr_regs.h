@@ -24,6 +24,7 @@
 #define INR_REG_GRP_QUOTA              0x110u
 #define INR_REG_GRP_CMD                0x114u
 #define INR_REG_GRP_STATUS             0x118u
+#define INR_REG_GRP_BASE               0x11Cu
 #define INR_REG_FAULT_HEAD0            0x200u
 #define INR_REG_FAULT_HEAD1            0x204u
 #define INR_REG_FAULT_HEAD2            0x208u
@@ -48,9 +49,13 @@
 #define INR_RESET_GRP_CHILDREN_HI      0u
 #define INR_RESET_GRP_CONFIG           0u
 #define INR_RESET_GRP_QUOTA            0u
+#define INR_RESET_GRP_BASE             0u
 
 /* TIMEOUT and RETENTION store this value for any write below it */
 #define INR_MIN_TIME                   1024u
+
+/* A write that leaves RETENTION below this many TIMEOUTs answers SLVERR */
+#define INR_RETENTION_TIMEOUTS         4u
 
 /* ==============================================================================
  * Fields
@@ -84,6 +89,9 @@
 #define INR_GRP_CONFIG_TYPE_MASK       0x7u
 #define INR_GRP_CONFIG_OP_SHIFT        24u
 #define INR_GRP_CONFIG_OP_MASK         0x3u
+
+/* GRP_BASE */
+#define INR_GRP_BASE_MASK              0xFFFFu
 
 /* GRP_CMD */
 #define INR_GRP_CMD_MASK               0x3u

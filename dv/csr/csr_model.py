@@ -40,6 +40,7 @@ REGISTERS = (
     Register("GRP_QUOTA", 0x110, "RW", 0, 0x3FF),
     Register("GRP_CMD", 0x114, "WO", 0),
     Register("GRP_STATUS", 0x118, "RO", 0),
+    Register("GRP_BASE", 0x11C, "RW", 0, 0xFFFF),
     Register("FAULT_HEAD0", 0x200, "RO", 0),
     Register("FAULT_HEAD1", 0x204, "RO", 0),
     Register("FAULT_HEAD2", 0x208, "RO", 0),
@@ -62,10 +63,24 @@ GROUP_STATES = range(3)
 
 
 def stored_value(register, data):
-    """Value a register holds after a write of data."""
+    """Value a register holds after an accepted write of data."""
     if register.clamped:
         return max(data, MIN_TIME)
     return data & register.mask
+
+
+def write_outcome(expected, register, data):
+    """Response and new value of a write, given the values now held.
+
+    RETENTION must stay at least four times TIMEOUT, compared after the lower
+    limit. A write that would break the rule answers SLVERR and changes nothing.
+    """
+    value = stored_value(register, data)
+    if register.name == "TIMEOUT" and 4 * value > expected["RETENTION"]:
+        return SLVERR, expected["TIMEOUT"]
+    if register.name == "RETENTION" and value < 4 * expected["TIMEOUT"]:
+        return SLVERR, expected["RETENTION"]
+    return OKAY, value
 
 
 def grp_config_fields(value):
@@ -87,7 +102,7 @@ def grp_status_word(busy, status, state):
 # ==============================================================================
 
 FAULT_FIELDS = (("kind", 5), ("group", 10), ("seq", 16), ("slot", 9), ("rank", 6))
-CMD_FIELDS = (("kind", 2), ("group", 10), ("children", 64), ("parent_port", 6), ("up_rank", 6),
+CMD_FIELDS = (("base", 16), ("kind", 2), ("group", 10), ("children", 64), ("parent_port", 6), ("up_rank", 6),
               ("root", 1), ("dtype", 3), ("op", 2), ("quota", 9))
 
 

@@ -192,6 +192,15 @@ class CsrBench:
         result = await self.master.write(offset, int(data).to_bytes(4, "little"))
         assert int(result.resp) == resp, f"write 0x{offset:03X} answered {result.resp}"
 
+    async def write_register(self, name, data):
+        """Write a register and check the response that the map gives for it."""
+        register = BY_NAME[name]
+        resp, value = model.write_outcome(self.expected, register, data)
+        await self.write(register.offset, data, resp)
+        if register.access == "RW":
+            self.expected[name] = value
+        return resp
+
     async def read(self, offset, resp=OKAY):
         result = await self.master.read(offset, 4)
         assert int(result.resp) == resp, f"read 0x{offset:03X} answered {result.resp}"
@@ -253,10 +262,7 @@ async def test_access_types(dut):
         if register.name in ("GRP_CMD", "FAULT_POP"):
             await bench.check(register.name, 0)
             continue
-        data = rng.getrandbits(32)
-        await bench.write(register.offset, data)
-        if register.access == "RW":
-            bench.expected[register.name] = model.stored_value(register, data)
+        await bench.write_register(register.name, rng.getrandbits(32))
         expected = 1 if register.name == "STATUS" else None
         await bench.check(register.name, expected)
     for register in REGISTERS:
@@ -275,12 +281,21 @@ async def test_clamping(dut):
     rng = bench.rng
     values = [0, 1, 1023, 1024, 1025, 0xFFFF_FFFF, 0x8000_0000]
     values += [rng.randrange(1024) for _ in range(8)] + [rng.getrandbits(32) for _ in range(8)]
-    for name in ("TIMEOUT", "RETENTION"):
-        for data in values:
-            await bench.write(BY_NAME[name].offset, data)
-            bench.expected[name] = max(data, 1024)
-            await bench.check(name)
-            await bench.check_outputs()
+
+    # Each register is written with the other one out of the way of the
+    # retention rule, so every write lands
+    await bench.write_register("RETENTION", 0xFFFF_FFFF)
+    for data in values:
+        await bench.write_register("TIMEOUT", data >> 2)
+        assert bench.expected["TIMEOUT"] == max(data >> 2, 1024)
+        await bench.check("TIMEOUT")
+        await bench.check_outputs()
+    await bench.write_register("TIMEOUT", 0)
+    for data in values:
+        resp = await bench.write_register("RETENTION", data)
+        assert resp == (OKAY if data >= 4096 else SLVERR)
+        await bench.check("RETENTION")
+        await bench.check_outputs()
     for data in range(0, 32, 3):
         await bench.write(BY_NAME["RETRIES"].offset, data | 0xABC0)
         bench.expected["RETRIES"] = data & 0xF
@@ -295,9 +310,7 @@ async def test_unlisted_addresses(dut):
     await bench.start(busy=0.2)
     for register in REGISTERS:
         if register.access == "RW":
-            data = bench.rng.getrandbits(32)
-            await bench.write(register.offset, data)
-            bench.expected[register.name] = model.stored_value(register, data)
+            await bench.write_register(register.name, bench.rng.getrandbits(32))
     unlisted = [offset for offset in range(0, 0x1000, 4) if offset not in LISTED]
     assert len(unlisted) == 1024 - len(LISTED)
     for offset in unlisted:
@@ -325,23 +338,27 @@ async def test_group_commands(dut):
         children = rng.getrandbits(64)
         config = rng.getrandbits(32)
         quota = rng.randrange(1 << quota_w) if round_index % 3 else rng.choice((0, 1, 511, 256))
+        base = rng.getrandbits(16) if round_index % 4 else rng.choice((0, 65530, 65535))
         kind = rng.choice((model.CMD_CREATE, model.CMD_DESTROY, model.CMD_QUERY))
         await bench.write(BY_NAME["GRP_ID"].offset, group | 0xFC00)
         await bench.write(BY_NAME["GRP_CHILDREN_LO"].offset, children & 0xFFFF_FFFF)
         await bench.write(BY_NAME["GRP_CHILDREN_HI"].offset, children >> 32)
         await bench.write(BY_NAME["GRP_CONFIG"].offset, config)
         await bench.write(BY_NAME["GRP_QUOTA"].offset, quota)
+        await bench.write(BY_NAME["GRP_BASE"].offset, base | (rng.getrandbits(16) << 16))
         await bench.write(BY_NAME["GRP_CMD"].offset, kind | (rng.getrandbits(30) << 2))
 
         # Staging may change while busy, and a second command is refused
         await bench.write(BY_NAME["GRP_ID"].offset, rng.getrandbits(10))
+        await bench.write(BY_NAME["GRP_BASE"].offset, rng.getrandbits(16))
         assert await bench.read(status_offset) == model.grp_status_word(1, 0, 0)
         await bench.write(BY_NAME["GRP_CMD"].offset, model.CMD_QUERY, SLVERR)
         while not neighbors.commands:
             await bench.cycles(1)
         assert len(neighbors.commands) == 1, "more than one command presented"
         command = neighbors.commands.pop()
-        expected = {"kind": kind, "group": group, "children": children, "quota": quota}
+        expected = {"kind": kind, "group": group, "children": children, "quota": quota,
+                    "base": base}
         expected.update(model.grp_config_fields(config))
         assert command == expected, f"command {command} expected {expected}"
 
@@ -463,11 +480,103 @@ async def test_byte_offsets(dut):
         if register.access != "RW":
             continue
         data = bench.rng.getrandbits(32)
+        expected_resp, value = model.write_outcome(bench.expected, register, data)
         resp = await driver.write(register.offset | bench.rng.randint(1, 3), data)
-        assert resp == OKAY
-        bench.expected[register.name] = model.stored_value(register, data)
+        assert resp == expected_resp, register.name
+        bench.expected[register.name] = value
         value, resp = await driver.read(register.offset | bench.rng.randint(1, 3))
         assert (value, resp) == (bench.expected[register.name], OKAY), register.name
+
+
+@cocotb.test()
+async def test_retention_rule(dut):
+    """Writes that would leave RETENTION below four times TIMEOUT are refused."""
+    bench = CsrBench(dut, SEED + 12)
+    await bench.start()
+    rng = bench.rng
+
+    async def attempt(name, data, resp):
+        before = (bench.expected["TIMEOUT"], bench.expected["RETENTION"])
+        got = await bench.write_register(name, data)
+        assert got == resp, f"{name} write 0x{data:08X} answered {got}, expected {resp}"
+        if resp == SLVERR:
+            assert (bench.expected["TIMEOUT"], bench.expected["RETENTION"]) == before
+        await bench.check("TIMEOUT")
+        await bench.check("RETENTION")
+        await bench.check_outputs()
+
+    # Boundaries around the reset values, 4,096 and 16,384
+    await attempt("TIMEOUT", 4097, SLVERR)
+    await attempt("RETENTION", 16383, SLVERR)
+    await attempt("TIMEOUT", 4096, OKAY)
+    await attempt("RETENTION", 16384, OKAY)
+
+    # Raising both works only with RETENTION first
+    await attempt("TIMEOUT", 8192, SLVERR)
+    await attempt("RETENTION", 32768, OKAY)
+    await attempt("TIMEOUT", 8192, OKAY)
+
+    # Lowering both works only with TIMEOUT first
+    await attempt("RETENTION", 4096, SLVERR)
+    await attempt("TIMEOUT", 1024, OKAY)
+    await attempt("RETENTION", 4096, OKAY)
+
+    # The lower limit applies before the comparison. TIMEOUT 0 stores 1,024,
+    # which four times fits 4,096, and RETENTION below 4,096 never fits.
+    await attempt("TIMEOUT", 0, OKAY)
+    await attempt("RETENTION", 4095, SLVERR)
+    await attempt("RETENTION", 1023, SLVERR)
+    await attempt("RETENTION", 0, SLVERR)
+    await attempt("TIMEOUT", 1025, SLVERR)
+    await attempt("TIMEOUT", 1, OKAY)
+
+    # Values of 2^31 and above, where four times the timeout needs 34 bits
+    await attempt("RETENTION", 0xFFFF_FFFF, OKAY)
+    await attempt("TIMEOUT", 0x3FFF_FFFF, OKAY)
+    await attempt("TIMEOUT", 0x4000_0000, SLVERR)
+    await attempt("TIMEOUT", 0x8000_0000, SLVERR)
+    await attempt("TIMEOUT", 0xC000_0000, SLVERR)
+    await attempt("TIMEOUT", 0xFFFF_FFFF, SLVERR)
+    await attempt("RETENTION", 0xFFFF_FFFB, SLVERR)
+    await attempt("RETENTION", 0xFFFF_FFFC, OKAY)
+    await attempt("TIMEOUT", 0x2000_0000, OKAY)
+    await attempt("RETENTION", 0x8000_0000, OKAY)
+    await attempt("RETENTION", 0x7FFF_FFFF, SLVERR)
+    await attempt("TIMEOUT", 0x2000_0001, SLVERR)
+
+    # Random writes near the boundary of the other register
+    for _ in range(300):
+        name = rng.choice(("TIMEOUT", "RETENTION"))
+        other = bench.expected["RETENTION" if name == "TIMEOUT" else "TIMEOUT"]
+        centre = other // 4 if name == "TIMEOUT" else other * 4
+        data = rng.choice((centre + rng.randint(-3, 3), rng.getrandbits(32), rng.randrange(2048),
+                           rng.getrandbits(rng.randint(10, 32))))
+        data = min(max(data, 0), 0xFFFF_FFFF)
+        resp, _ = model.write_outcome(bench.expected, BY_NAME[name], data)
+        await attempt(name, data, resp)
+
+
+@cocotb.test()
+async def test_group_base(dut):
+    """GRP_BASE keeps bits 15:0 and reaches the command at the GRP_CMD write."""
+    bench = CsrBench(dut, SEED + 13)
+    await bench.start(busy=0.0)
+    neighbors = bench.neighbors
+    neighbors.auto_respond = False
+    await bench.check("GRP_BASE", 0)
+    for base in (65530, 0xFFFF, 0, 1, 0x8000, 0x7FF8):
+        await bench.write_register("GRP_BASE", base | 0xABCD_0000)
+        await bench.check("GRP_BASE", base)
+        await bench.write(BY_NAME["GRP_CHILDREN_LO"].offset, 3)
+        await bench.write(BY_NAME["GRP_CMD"].offset, model.CMD_CREATE)
+        await bench.write_register("GRP_BASE", base ^ 0x5555)
+        while not neighbors.commands:
+            await bench.cycles(1)
+        command = neighbors.commands.pop()
+        assert command["base"] == base, f"base {command['base']} in the command, wrote {base}"
+        await bench.check("GRP_BASE", base ^ 0x5555)
+        neighbors.respond(0, 1)
+        await bench.cycles(4)
 
 
 # ==============================================================================
@@ -589,7 +698,7 @@ async def test_reset_handshakes(dut):
     assert await driver.read(BY_NAME["RETRIES"].offset) == (9, OKAY)
 
     # Reset in mid-traffic: a write whose data never came, and a read in flight
-    await driver.write(BY_NAME["TIMEOUT"].offset, 5000)
+    assert await driver.write(BY_NAME["TIMEOUT"].offset, 4000) == OKAY
     await FallingEdge(dut.i_clk)
     dut.i_awvalid.value = 1
     dut.i_awaddr.value = BY_NAME["IRQ_ENABLE"].offset
