@@ -64,12 +64,13 @@ module inr_fault
   end
 
   // The event pipeline has no ready, so it takes the cycle and the ingress
-  // record waits. When the queue is full the pipeline record is lost.
+  // record waits. A record of either source that meets a full queue is taken
+  // and lost, so FAULT_OVERFLOW counts every record that the full queue cost.
   // Ready is also held low during reset.
-  assign o_ing_fault_ready = (i_rst_n && !i_pipe_fault_valid && room) ? ing_grant : '0;
-  assign push              = i_pipe_fault_valid ? room : ing_any && room;
+  assign o_ing_fault_ready = (i_rst_n && !i_pipe_fault_valid) ? ing_grant : '0;
+  assign push              = room && (i_pipe_fault_valid || ing_any);
   assign push_record       = i_pipe_fault_valid ? i_pipe_fault : i_ing_fault[ing_index];
-  assign lost              = i_pipe_fault_valid && !room;
+  assign lost              = !room && (i_pipe_fault_valid || ing_any);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_port_r <= '0;

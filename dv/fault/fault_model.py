@@ -109,9 +109,9 @@ class FaultModel:
         self.counts = [0] * len(COUNTERS)
 
     def expected_ready(self, pipe_valid, ing_valid, pop):
-        """Ready vector for this cycle: the pipeline first, then round robin."""
-        room = len(self.queue) < QUEUE_DEPTH or pop
-        if pipe_valid or not room:
+        """Ready vector for this cycle: the pipeline first, then round robin.
+        An ingress record is taken even when the queue is full, and lost."""
+        if pipe_valid:
             return 0
         for offset in range(1, PORTS + 1):
             port = (self.last_port + offset) % PORTS
@@ -132,7 +132,10 @@ class FaultModel:
                 self.overflow = (self.overflow + 1) & COUNTER_MASK
         elif ready:
             port = ready.bit_length() - 1
-            self.queue.append(ing_records[port])
+            if room:
+                self.queue.append(ing_records[port])
+            else:
+                self.overflow = (self.overflow + 1) & COUNTER_MASK
             self.last_port = port
 
     def count(self, ingress, banks, pipe, egress):

@@ -207,7 +207,7 @@ async def test_queue_order(dut):
 
 @cocotb.test()
 async def test_overflow(dut):
-    """A full queue loses pipeline records and counts them, ingress records wait."""
+    """A full queue loses the records of every source and counts each one."""
     bench = FaultBench(dut, SEED + 1)
     await bench.start()
     rng = bench.rng
@@ -215,15 +215,18 @@ async def test_overflow(dut):
         await bench.cycle(pipe_record=random_record(rng))
     assert bench.model.overflow == 40
     for port in range(PORTS):
-        bench.waiting[port].append(random_record(rng))
+        bench.waiting[port].extend(random_record(rng) for _ in range(3))
     for _ in range(20):
-        await bench.cycle()
-    assert all(record is not None for record in bench.offered), "ingress record taken while full"
+        await bench.cycle(pipe_record=random_record(rng) if rng.random() < 0.3 else None)
+    assert not any(bench.offered) and not any(bench.waiting), "ingress record held while full"
+    assert int(dut.o_level.value) == QUEUE_DEPTH
+    lost = bench.model.overflow
+    assert lost >= 40 + 3 * PORTS, f"overflow {lost} after {3 * PORTS} ingress records"
 
     # A record and a pop in the same cycle both take effect, also when full
     for _ in range(30):
         await bench.cycle(pipe_record=random_record(rng), pop=True)
-    assert bench.model.overflow == 40
+    assert bench.model.overflow == lost
     await bench.cycle(pop=True)
     for _ in range(12):
         await bench.cycle()
