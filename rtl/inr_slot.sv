@@ -99,6 +99,8 @@ module inr_slot
       .i_alloc_slot  (i_op.slot),
       .i_alloc_group (i_op.group),
       .i_alloc_seq   (i_op.seq),
+      .i_free        (free),
+      .i_free_slot   ('{slot: i_op.slot, gen: i_op.gen}),
       .i_trunc_valid (i_trunc_valid),
       .o_trunc_ready (o_trunc_ready),
       .i_trunc       (i_trunc),
@@ -124,20 +126,33 @@ module inr_slot
   // ============================================================================
 
 `ifndef SYNTHESIS
-  // Shadow ownership of every slot, for the one-owner invariant
+  // Shadow state of every slot. A slot is owned from its allocation to its
+  // free, and returning from its free until the return queue lets it go.
   logic [SLOTS-1:0] owned_r;
+  logic [SLOTS-1:0] returning_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owned_r <= '0;
+      owned_r     <= '0;
+      returning_r <= '0;
     end else begin
       if (alloc) owned_r[i_op.slot] <= 1'b1;
       if (free) owned_r[i_op.slot] <= 1'b0;
+      if (o_free_valid) returning_r[o_free.slot] <= 1'b0;
+      if (free) returning_r[i_op.slot] <= 1'b1;
     end
   end
 
   a_alloc_unowned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !owned_r[i_op.slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc |-> !owned_r[i_op.slot] && !returning_r[i_op.slot]);
+
+  for (genvar index = 0; index < CANDIDATES; index++) begin : g_cand_assert
+    a_cand_unowned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cand_valid[index] |-> !owned_r[cand[index].slot] && !returning_r[cand[index].slot]
+        && !(alloc && cand[index].slot == i_op.slot));
+  end
 
   a_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free |-> owned_r[i_op.slot]);

@@ -15,6 +15,8 @@ module inr_slot_owner
     input  slot_t                  i_alloc_slot,
     input  group_t                 i_alloc_group,
     input  seq_t                   i_alloc_seq,
+    input  logic                   i_free,
+    input  slot_gen_t              i_free_slot,
     input  logic       [PORTS-1:0] i_trunc_valid,
     output logic       [PORTS-1:0] o_trunc_ready,
     input  slot_evt_t  [PORTS-1:0] i_trunc,
@@ -25,8 +27,14 @@ module inr_slot_owner
     output owned_evt_t             o_evt
 );
 
-  localparam int POISON_DEPTH = 4;
-  localparam int SOURCES = PORTS + BANKS;
+  localparam int SOURCES = PORTS + 1;
+  localparam int WORD = 32;
+  localparam int WORDS = SLOTS / WORD;
+  localparam int WORD_INDEX_W = $clog2(WORDS);
+  localparam int BIT_INDEX_W = $clog2(WORD);
+
+  typedef logic [WORD_INDEX_W-1:0] word_index_t;
+  typedef logic [BIT_INDEX_W-1:0] bit_index_t;
 
   typedef struct packed {
     group_t group;
@@ -34,39 +42,150 @@ module inr_slot_owner
   } owner_t;
 
   // ============================================================================
-  // Poison queues
+  // Slot generations
   // ============================================================================
 
-  // A poison event that finds its queue full is dropped. The poisoned beats
-  // still end the operation through the send-done of the discarded packet.
-  logic      [BANKS-1:0] poison_head_valid;
-  logic      [BANKS-1:0] poison_pop;
-  slot_evt_t [BANKS-1:0] poison_head;
+  // Generation of the slot's current or next operation. It moves on at the
+  // free, in step with the generation that the return queue hands out.
+  gen_t [SLOTS-1:0] slot_gen_r;
 
-  logic      [BANKS-1:0] poison_drop;
-  logic      [BANKS-1:0] poison_full;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slot_gen_r <= '0;
+    else if (i_free) slot_gen_r[i_free_slot.slot] <= i_free_slot.gen + 1'b1;
+  end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_poison
-    logic push_ready;
-    logic [$clog2(POISON_DEPTH+1)-1:0] level;
+  // ============================================================================
+  // Poison pending bits
+  // ============================================================================
 
-    inr_fifo #(
-        .DEPTH(POISON_DEPTH),
-        .T    (slot_evt_t)
-    ) u_poison_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_poison_valid[bank]),
-        .o_ready(push_ready),
-        .i_data (i_poison[bank]),
-        .o_valid(poison_head_valid[bank]),
-        .i_ready(poison_pop[bank]),
-        .o_data (poison_head[bank]),
-        .o_count(level)
-    );
+  // A poison event of the slot's generation sets the slot's pending bit, and
+  // events of one slot merge. An event of another generation is dropped here,
+  // because the pipeline would ignore it, and the free of a slot clears its
+  // bit for the same reason. A pending bit therefore always stands for the
+  // generation in slot_gen_r.
+  logic      [BANKS-1:0] poison_valid_r;
+  slot_evt_t [BANKS-1:0] poison_r;
+  logic      [BANKS-1:0] poison_current;
+  logic      [SLOTS-1:0] pending_r;
+  logic      [SLOTS-1:0] pending_nxt;
+  logic      [SLOTS-1:0] pending_set;
+  logic      [SLOTS-1:0] pending_clear;
+  logic      [WORDS-1:0] summary_r;
 
-    assign poison_drop[bank] = i_poison_valid[bank] && !push_ready;
-    assign poison_full[bank] = level == ($clog2(POISON_DEPTH + 1))'(POISON_DEPTH);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) poison_valid_r <= '0;
+    else poison_valid_r <= i_poison_valid;
+    poison_r <= i_poison;
+  end
+
+  always_comb begin
+    pending_set = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      poison_current[bank] = poison_valid_r[bank]
+          && slot_gen_r[poison_r[bank].slot] == poison_r[bank].gen;
+      if (poison_current[bank]) pending_set[poison_r[bank].slot] = 1'b1;
+    end
+    pending_nxt = (pending_r | pending_set) & ~pending_clear;
+  end
+
+  // The word summary is taken from the registered bits, so it trails them by
+  // a cycle and keeps the OR tree off the set path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      summary_r <= '0;
+    end else begin
+      pending_r <= pending_nxt;
+      for (int word = 0; word < WORDS; word++) begin
+        summary_r[word] <= |pending_r[word*WORD+:WORD];
+      end
+    end
+  end
+
+  // ============================================================================
+  // Poison drain
+  // ============================================================================
+
+  // Word pick, round robin over the words with a pending bit
+  word_index_t             word_r;
+  word_index_t             word_nxt;
+  logic        [WORDS-1:0] word_after_r;
+  logic        [WORDS-1:0] word_after_nxt;
+  logic        [WORDS-1:0] word_masked;
+  logic        [WORDS-1:0] word_candidates;
+  logic        [WORDS-1:0] word_lower;
+  logic        [WORDS-1:0] word_first;
+
+  assign word_masked     = summary_r & word_after_r;
+  assign word_candidates = (|word_masked) ? word_masked : summary_r;
+
+  always_comb begin
+    word_nxt = word_r;
+    for (int word = 0; word < WORDS; word++) begin
+      word_lower           = WORDS'((1 << word) - 1);
+      word_first[word]     = word_candidates[word] && !(|(word_candidates & word_lower));
+      word_after_nxt[word] = |(word_first & word_lower);
+      if (word_first[word]) word_nxt = word_index_t'(word);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_r       <= '0;
+      word_after_r <= '1;
+    end else if (|summary_r) begin
+      word_r       <= word_nxt;
+      word_after_r <= word_after_nxt;
+    end
+  end
+
+  // First pending bit of the picked word. The word was picked a cycle ago,
+  // so it can have emptied since, which only costs a cycle.
+  logic      [ WORD-1:0] word_bits;
+  gen_t      [ WORD-1:0] word_gens;
+  logic      [ WORD-1:0] bit_first;
+  logic      [ WORD-1:0] bit_lower;
+  bit_index_t            bit_index;
+  gen_t                  drain_gen;
+  logic                  drain;
+  logic                  poison_head_valid;
+  logic                  poison_pop;
+  slot_evt_t             poison_head;
+
+  assign word_bits = pending_r[word_r*WORD+:WORD];
+  assign word_gens = slot_gen_r[word_r*WORD+:WORD];
+
+  always_comb begin
+    bit_index = '0;
+    drain_gen = '0;
+    for (int bit_pos = 0; bit_pos < WORD; bit_pos++) begin
+      bit_lower          = WORD'((1 << bit_pos) - 1);
+      bit_first[bit_pos] = word_bits[bit_pos] && !(|(word_bits & bit_lower));
+      if (bit_first[bit_pos]) begin
+        bit_index = bit_index_t'(bit_pos);
+        drain_gen = drain_gen | word_gens[bit_pos];
+      end
+    end
+  end
+
+  assign drain = (|word_bits) && (!poison_head_valid || poison_pop);
+
+  always_comb begin
+    pending_clear = '0;
+    if (drain) pending_clear[{word_r, bit_index}] = 1'b1;
+    if (i_free) pending_clear[i_free_slot.slot] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poison_head_valid <= 1'b0;
+    end else begin
+      if (drain) poison_head_valid <= 1'b1;
+      else if (poison_pop) poison_head_valid <= 1'b0;
+    end
+    if (drain) begin
+      poison_head <= '{kind: SLOT_EVT_POISON, slot: {word_r, bit_index}, gen: drain_gen};
+    end
   end
 
   // ============================================================================
@@ -113,7 +232,7 @@ module inr_slot_owner
   assign issue         = (|request) && (!lookup_valid_r || move);
   assign grant         = issue ? first : '0;
   assign o_trunc_ready = grant[PORTS-1:0];
-  assign poison_pop    = grant[SOURCES-1:PORTS];
+  assign poison_pop    = grant[PORTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,6 +285,12 @@ module inr_slot_owner
   // ============================================================================
 
 `ifndef SYNTHESIS
+  function automatic logic [WORDS-1:0] summary_of(input logic [SLOTS-1:0] bits);
+    logic [WORDS-1:0] summary;
+    for (int word = 0; word < WORDS; word++) summary[word] = |bits[word*WORD+:WORD];
+    return summary;
+  endfunction
+
   a_evt_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_evt_valid && !i_evt_ready |=> o_evt_valid && $stable(
@@ -175,11 +300,29 @@ module inr_slot_owner
   a_ready_only_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_trunc_ready & ~i_trunc_valid) == '0);
 
-  c_poison_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |poison_drop);
+  a_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ##1 summary_r == summary_of($past(pending_r)));
 
-  c_poison_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |poison_full);
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_poison_assert
+    a_poison_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        poison_current[bank] && !(i_free && i_free_slot.slot == poison_r[bank].slot)
+        |=> pending_r[$past(poison_r[bank].slot)] || poison_head_valid);
+  end
+
+  a_drain_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain |-> pending_r[{word_r, bit_index}] && $onehot(bit_first));
+
+  c_poison_merge :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(pending_set & pending_r));
+
+  c_poison_stale :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(poison_valid_r & ~poison_current));
+
+  c_poison_backlog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pending_r) > BANKS);
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
