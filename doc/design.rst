@@ -240,7 +240,37 @@ P6     inr_track   Write-back of both tables, outputs
 A header's decision reaches its ingress six cycles after the header's
 handshake. Allocation and the quota decision are made at P5, where the state
 is final. Timer events are granted only when the control queue has room for
-everything that the events in flight may emit.
+everything that the events in flight may emit. A create command carries the
+window base from GRP_BASE in the event's sequence field, and the new context
+has that base with every entry IDLE.
+
+Slot allocation
+---------------
+
+The free list is a ring of 512 entries in RAM, filled with slots 0 to 511 by
+the initialization sweep, and its first six free entries are prefetched into
+flops. An allocation at P5 pops the head of the prefetch one cycle later, in
+the write-back stage P6.
+
+Three candidates are read at P3, two cycles before the decision, so every
+slot taken by an event ahead of the reader must be passed over on the way.
+The takers and the stage that leaves each one out are listed in the following
+table.
+
+=====  =================================================  ====================
+Stage  Left out                                           Taker
+=====  =================================================  ====================
+P3     The slot popped in the same cycle                  Event in P6
+P4     The first remaining candidate, if that event       Event in P6, which is
+       allocated                                          in P7 at the decision
+P5     The first remaining candidate, if that event       Event in P6
+       allocated
+=====  =================================================  ====================
+
+Each step is a one-place shift selected by a registered allocation flag, so
+the P5 loop gains no logic from it. The candidates never hold a slot that has
+an owner or waits in the return queue, which an assertion in inr_slot checks
+at every allocation and for every valid candidate.
 
 Slot return
 -----------
@@ -250,14 +280,34 @@ slot itself returns through an internal release event of the highest
 priority, once the slot's outstanding sends have reached zero and every
 ingress has delivered the packets that it had accepted before the release
 (16-bit released and delivered counters per ingress, compared with a snapshot
-taken at the release). The free list is a FIFO, filled with slots 0 to 511 by
-the initialization sweep.
+taken at the release). A returned slot joins the ring behind the last free
+entry, and when the prefetch has room it is offered at P3 two cycles after
+``o_free`` is asserted.
 
-Truncation events from the ingresses and poison events from the banks (a
-four-entry queue per bank, where an event that finds the queue full is lost
-because the poisoned beats still abort the operation through the send-done)
-are looked up in an owner table that maps a slot to its group and sequence
-before they enter arbitration.
+A contribution that opens an operation while the last free slot is being
+returned therefore gets the slot or a no-slot NACK, depending on the cycle in
+which it is granted. In the pipeline bench, with the slot let go by a
+retention expiry and nothing else in flight, a contribution offered 14 or
+more cycles after the timer event got the slot and one offered earlier got
+the NACK (make test BENCH=pipe, test_alloc_meets_release).
+
+Slot events
+-----------
+
+Truncation events wait in a two-entry queue at their ingress and are taken by
+handshake. Poison events from the banks have no handshake. Each one sets the
+pending bit of its slot in a 512-bit flop array and stores its generation
+beside it, so no event is lost however many arrive. Events of one slot merge
+into one bit and the newest generation is kept, because the pipeline ignores
+an event of an older generation.
+
+The pending bits are drained in two steps. A round robin over the sixteen
+32-bit words picks a word that holds a pending bit, and in the next cycle the
+lowest pending bit of that word is cleared and its event is placed in a
+one-entry holding register. A word that has emptied in between costs one
+idle cycle. The holding register and the truncation sources are granted
+round robin, and the granted event is looked up in an owner table that maps
+a slot to its group and sequence before it enters arbitration.
 
 Egress
 ======
@@ -282,6 +332,28 @@ live deadline. The group wheel has a 1,024-entry RAM and never re-arms.
 Deadlines are compared with a free-running 32-bit cycle counter in serial
 arithmetic, and the two wheels alternate when both fire.
 
+Register File and Faults
+========================
+
+``inr_csr`` registers the address and data of each AXI4-Lite channel and
+answers one access at a time. A write of GRP_CMD captures GRP_ID, the
+children mask, GRP_CONFIG, GRP_QUOTA and GRP_BASE into the command, so the
+staging registers can be rewritten while the command is busy.
+
+A write of TIMEOUT or RETENTION is compared with the other register after the
+lower limit of 1,024, in 34 bits so that four times a value of 2^31 or more
+does not wrap. The compare against the limit and the compare against the
+written value are made in parallel, and the written value selects between
+them. A refused write answers SLVERR and leaves both registers unchanged.
+
+The fault queue holds 64 records in flops. A record from the event pipeline
+goes first, and the ingresses are served round robin in the cycles without
+one. A record of either source that meets a full queue is taken and lost,
+and FAULT_OVERFLOW counts it, so an ingress never waits on a full queue. A
+record and a pop in the same cycle both take effect. ``o_irq`` is registered
+and is high from the cycle after the queue holds a record with IRQ_ENABLE set
+until the cycle after the last record is popped or the enable is cleared.
+
 Memories
 ========
 
@@ -295,7 +367,8 @@ Beat buffer                 4      24 x 1,024      inr_bank
 Payload queue               8      16 x 1,024+     inr_ingress (two per slice)
 Group context table         1      1,024 entries   inr_ctx
 Slot track table            1      512 entries     inr_track
-Free list and owner table   2      512 entries     inr_slot
+Free ring and return queue  2      512 entries     inr_slot
+Slot owners                 1      512 x 26        inr_slot
 Pending sends               1      512 entries     inr_egress
 Slot deadlines              1      512 x 65        inr_retx
 Re-armed deadlines          1      512 x 32        inr_retx
