@@ -56,6 +56,9 @@ package inr_pkg;
   localparam int FAULT_QUEUE_DEPTH = 64;
   localparam int MIN_TIMEOUT = 1024;
 
+  // Retry deadlines of an operation, one timeout apart, before its abort
+  localparam int RETRY_DEADLINES = 3;
+
   // ============================================================================
   // Scalar types
   // ============================================================================

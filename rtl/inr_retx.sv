@@ -128,7 +128,8 @@ module inr_retx
   inr_retx_wheel #(
       .DEPTH  (SLOT_PERIOD),
       .ENTRY_T(slot_entry_t),
-      .REARM  (1'b1)
+      .REARM  (1'b1),
+      .REARMS (RETRY_DEADLINES)
   ) u_slot_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -148,7 +149,8 @@ module inr_retx
   inr_retx_wheel #(
       .DEPTH  (GROUP_PERIOD),
       .ENTRY_T(group_entry_t),
-      .REARM  (1'b0)
+      .REARM  (1'b0),
+      .REARMS (RETRY_DEADLINES)
   ) u_group_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -8,6 +8,7 @@ module inr_retx_wheel
     parameter  int  DEPTH   = SLOTS,
     parameter  type ENTRY_T = logic,
     parameter  bit  REARM   = 1'b1,
+    parameter  int  REARMS  = 3,
     localparam int  ADDR_W  = $clog2(DEPTH),
     localparam int  ENTRY_W = $bits(ENTRY_T)
 ) (
@@ -28,6 +29,10 @@ module inr_retx_wheel
   // ============================================================================
   // Declarations
   // ============================================================================
+
+  localparam int ROUND_W = $clog2(REARMS + 1);
+
+  typedef logic [ROUND_W-1:0] round_t;
 
   logic   [ DEPTH-1:0] armed_r;
   logic   [ DEPTH-1:0] armed_nxt;
@@ -54,10 +59,15 @@ module inr_retx_wheel
   logic                rearm_valid_r;
   logic                rearm_valid_nxt;
   logic   [ADDR_W-1:0] rearm_addr_r;
+  round_t              read_rearm_round;
+  round_t              read_round;
+  round_t              check_round_r;
+  logic                check_last_r;
 
   // Without REARM the re-arm deadline has no RAM to go to
   /* verilator lint_off UNUSEDSIGNAL */
   time_t               rearm_deadline_r;
+  round_t              rearm_round_r;
   /* verilator lint_on UNUSEDSIGNAL */
   time_t               rearm_deadline_nxt;
 
@@ -91,7 +101,11 @@ module inr_retx_wheel
   // Read
   always_comb begin
     read_entry = read_stored;
-    if (read_rearmed_r) read_entry.deadline = read_rearm_deadline;
+    read_round = '0;
+    if (read_rearmed_r) begin
+      read_entry.deadline = read_rearm_deadline;
+      read_round          = read_rearm_round;
+    end
   end
 
   assign read_slack = i_horizon - read_entry.deadline;
@@ -104,15 +118,23 @@ module inr_retx_wheel
 
   // Fire
   assign check_due    = check_valid_r && check_armed_r && check_expired_r && !check_hit;
-  assign check_rearm  = REARM && check_entry_r.kind == TIMER_RETRY;
+  assign check_rearm  = REARM && check_entry_r.kind == TIMER_RETRY && !check_last_r;
   assign o_fire_valid = check_due;
   assign o_fire_addr  = check_addr_r;
-  assign o_fire_entry = check_entry_r;
-  assign fired        = o_fire_valid && i_fire_grant;
+
+  // The retry chain ends in the abort deadline, one timeout after the last
+  // retry, so its final round fires as an abort and is not re-armed.
+  always_comb begin
+    o_fire_entry = check_entry_r;
+    if (REARM && check_entry_r.kind == TIMER_RETRY && check_last_r) begin
+      o_fire_entry.kind = TIMER_ABORT;
+    end
+  end
+  assign fired  = o_fire_valid && i_fire_grant;
 
   // An expired entry that cannot fire now is read again, so the wheel waits
   // on it instead of leaving it for the next turn.
-  assign rewind       = check_due && !fired;
+  assign rewind = check_due && !fired;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,6 +155,8 @@ module inr_retx_wheel
     check_entry_r   <= read_entry;
     check_armed_r   <= armed_r[read_addr_r];
     check_expired_r <= !read_slack[TIME_W-1];
+    check_round_r   <= read_round;
+    check_last_r    <= read_round == round_t'(REARMS);
   end
 
   // ============================================================================
@@ -179,6 +203,7 @@ module inr_retx_wheel
     if (rearm_valid_nxt) begin
       rearm_addr_r     <= check_addr_r;
       rearm_deadline_r <= rearm_deadline_nxt;
+      rearm_round_r    <= check_round_r + 1'b1;
     end
   end
 
@@ -206,17 +231,18 @@ module inr_retx_wheel
   if (REARM) begin : g_rearm_ram
     inr_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(TIME_W)
+        .WIDTH(ROUND_W + TIME_W)
     ) u_rearm_ram (
         .i_clk    (i_clk),
         .i_rd_en  (1'b1),
         .i_rd_addr(visit_addr_r),
-        .o_rd_data(read_rearm_deadline),
+        .o_rd_data({read_rearm_round, read_rearm_deadline}),
         .i_wr_en  (rearm_valid_r),
         .i_wr_addr(rearm_addr_r),
-        .i_wr_data(rearm_deadline_r)
+        .i_wr_data({rearm_round_r, rearm_deadline_r})
     );
   end else begin : g_no_rearm_ram
+    assign read_rearm_round    = '0;
     assign read_rearm_deadline = '0;
   end
 
@@ -239,6 +265,16 @@ module inr_retx_wheel
       rearm_valid_r && !(i_arm_valid && i_arm_addr == rearm_addr_r) |=> rearmed_r[$past(
       rearm_addr_r
   )]);
+
+  // A due entry that is not taken is read again, so a busy pipeline delays
+  // its event but never loses it
+  a_due_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind |=> visit_addr_r == $past(
+      check_addr_r
+  ) && !read_valid_r && !check_valid_r);
+
+  a_last_not_rearmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fired && check_last_r |-> !rearm_valid_nxt);
 
   if (!REARM) begin : g_no_rearm_check
     a_never_rearmed :

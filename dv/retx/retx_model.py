@@ -14,6 +14,9 @@ GROUP_PERIOD = 1024
 EVENT_LATENCY = 2
 MAX_DELAY = (1 << 31) - 1
 
+# A retry deadline re-arms this many times, and its next firing is the abort
+RETRY_DEADLINES = 3
+
 # An event that becomes valid up to this many cycles after an arm or disarm
 # of its entry may still belong to the deadline that was replaced
 RACE_CYCLES = 1
@@ -63,10 +66,14 @@ class Deadline:
     nominal: int
     fired: int = 0
 
+    def final(self):
+        return self.kind != TIMER_RETRY or self.fired == RETRY_DEADLINES
+
     def event(self):
         if self.per_group:
             return {"kind": self.kind, "slot": 0, "gen": 0, "group": self.address, **self.tags}
-        return {"kind": self.kind, "slot": self.address, **self.tags}
+        kind = TIMER_ABORT if self.kind == TIMER_RETRY and self.final() else self.kind
+        return {"kind": kind, "slot": self.address, **self.tags}
 
     def window(self):
         """Cycles in which the event may become valid, held output aside."""
@@ -132,11 +139,11 @@ class TimerModel:
                 return error
             self.matched = "current"
             self.fired.append((cycle, current.nominal, per_group))
-            current.fired += 1
-            if current.kind == TIMER_RETRY:
-                current.nominal += min(self.timeout, MAX_DELAY)
-            else:
+            if current.final():
                 del self.entries[key]
+            else:
+                current.fired += 1
+                current.nominal += min(self.timeout, MAX_DELAY)
             return None
         recent = self.history.get(key, [])[-6:]
         return f"cycle {cycle}: event {event} matches no armed deadline, last arms {recent}"

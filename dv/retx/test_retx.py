@@ -9,9 +9,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from retx_model import (ARM_FIELDS, EVENT_FIELDS, EVENT_LATENCY, GROUP_PERIOD, SLOT_PERIOD,
-                        TIMER_ABORT, TIMER_GROUP, TIMER_RETENTION, TIMER_RETRY, TimerModel, pack,
-                        unpack)
+from retx_model import (ARM_FIELDS, EVENT_FIELDS, EVENT_LATENCY, GROUP_PERIOD, RETRY_DEADLINES,
+                        SLOT_PERIOD, TIMER_ABORT, TIMER_GROUP, TIMER_RETENTION, TIMER_RETRY,
+                        TimerModel, pack, unpack)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -23,6 +23,13 @@ def slot_arm(slot, kind=TIMER_RETENTION, disarm=False, rng=None):
     rng = rng or random
     return {"kind": kind, "per_group": 0, "slot": slot, "gen": rng.getrandbits(4),
             "group": rng.getrandbits(10), "seq": rng.getrandbits(16), "disarm": int(disarm)}
+
+
+def first_event(arm):
+    """First event of an arm, as the output shows it."""
+    if arm["per_group"]:
+        return {"kind": arm["kind"], "slot": 0, "gen": 0, "group": arm["group"], "seq": arm["seq"]}
+    return {key: arm[key] for key in ("kind", "slot", "gen", "group", "seq")}
 
 
 def group_arm(group, disarm=False):
@@ -216,6 +223,30 @@ async def test_rearm_races(dut):
             burst = dict(target, disarm=int(rng.random() < 0.3))
             bench.schedule[bench.cycle + offset] = burst
     await bench.drain()
+
+    # The race itself, placed from the wheels' phases: an entry armed again in
+    # the cycle of its grant, so its event follows the new arm
+    bench.arms = lambda cycle: None
+    phase = await find_phase(bench)
+    ghosts = bench.ghost_events
+    for per_group, kind in ((False, TIMER_RETENTION), (False, TIMER_RETRY), (True, TIMER_GROUP)):
+        period = GROUP_PERIOD if per_group else SLOT_PERIOD
+        delay = bench.model.timeout if kind == TIMER_RETRY else bench.model.retention
+        start = bench.cycle + 10
+        fire = start + delay - period - EVENT_LATENCY + period // 2
+        address = (fire - phase[per_group]) % period
+        first = group_arm(address) if per_group else slot_arm(address, kind=kind, rng=rng)
+        second = group_arm(address, rng.random() < 0.5) if per_group else slot_arm(
+            address, kind=kind, disarm=rng.random() < 0.5, rng=rng)
+        bench.schedule[start] = first
+        bench.schedule[fire - 1] = second
+        while bench.cycle <= fire + 2:
+            await bench.step()
+        assert bench.events[-1] == (fire, dict(first_event(first))), (
+            f"entry {address} armed at {start} did not fire at cycle {fire}")
+        races += 1
+    assert bench.ghost_events == ghosts + 3, "a constructed race gave no event of the old deadline"
+    await bench.drain()
     bench.dut._log.info("%d racing arms, %d events of replaced deadlines", races, bench.ghost_events)
     assert races > 200, f"only {races} racing arms"
     assert bench.ghost_events > 0, "no event of a replaced deadline was seen"
@@ -253,6 +284,47 @@ async def test_held_event(dut):
 
     bench.arms = arms
     await bench.run(15000)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_busy_pipeline(dut):
+    """Deadlines of every kind fall due while the pipeline takes no event, and none is lost."""
+    bench = RetxBench(dut, SEED + 10)
+    rng = bench.rng
+    timeout = 1024
+    await bench.start(timeout=timeout, retention=1500)
+    slots = rng.sample(range(512), 48)
+    groups = rng.sample(range(1024), 24)
+    for index, slot in enumerate(slots[:8]):
+        bench.schedule[5 + index] = slot_arm(slot, kind=TIMER_RETRY, rng=rng)
+    for index, slot in enumerate(slots[8:12]):
+        bench.schedule[20 + index] = slot_arm(slot, kind=TIMER_ABORT, rng=rng)
+    for index, slot in enumerate(slots[12:]):
+        bench.schedule[30 + 2 * index] = slot_arm(slot, rng=rng)
+    for index, group in enumerate(groups):
+        bench.schedule[31 + 2 * index] = group_arm(group)
+
+    # Nothing is taken until every deadline, the last abort included, is due
+    release = 5 * timeout + 2 * GROUP_PERIOD
+    bench.ready = lambda cycle: cycle >= release
+    await bench.run(release)
+    assert int(dut.o_timer_valid.value) == 1, "no event held"
+    assert len(bench.events) == 1, f"{len(bench.events)} events while the pipeline was busy"
+
+    # Then the pipeline takes an event only now and then
+    bench.ready = lambda cycle: rng.random() < 0.2
+    limit = bench.cycle + (RETRY_DEADLINES + 4) * GROUP_PERIOD
+    while bench.model.entries and bench.cycle < limit:
+        await bench.step()
+    await bench.run(8)
+    expected = 8 * (RETRY_DEADLINES + 1) + 4 + len(slots[12:]) + len(groups)
+    assert len(bench.events) == expected, f"{len(bench.events)} events, expected {expected}"
+    assert not bench.model.entries, f"never fired: {list(bench.model.entries.values())[:3]}"
+    chain = [TIMER_RETRY] * RETRY_DEADLINES + [TIMER_ABORT]
+    for slot in slots[:8]:
+        kinds = [e["kind"] for _, e in bench.events if e["slot"] == slot and e["kind"] != TIMER_GROUP]
+        assert kinds == chain, f"slot {slot}: events {kinds}"
     await bench.drain()
 
 
@@ -307,9 +379,12 @@ async def test_retry_and_abort(dut):
     bench.on_event = hit_after_fire
     await bench.run(5 * timeout + SLOT_PERIOD)
     assert hits >= 8 and waiting_hits >= 4, f"{hits} hits after a retry event, {waiting_hits} in bursts"
-    counts = {slot: bench.model.entries[(False, slot)].fired for slot in retry_slots[6:]}
-    assert all(count >= 4 for count in counts.values()), f"retry events per slot {counts}"
-    aborts = [e for _, e in bench.events if e["kind"] == TIMER_ABORT]
+    # Untouched chains end in their abort after three retries
+    chain = [TIMER_RETRY] * RETRY_DEADLINES + [TIMER_ABORT]
+    kinds = {slot: [e["kind"] for _, e in bench.events if e["slot"] == slot]
+             for slot in retry_slots[6:]}
+    assert all(k == chain for k in kinds.values()), f"events per slot {kinds}"
+    aborts = [e for _, e in bench.events if e["kind"] == TIMER_ABORT and e["slot"] in abort_slots]
     assert len(aborts) == len(abort_slots), f"{len(aborts)} abort events"
     await bench.drain()
 
@@ -338,7 +413,7 @@ async def test_retry_under_unbroken_arms(dut):
 
 @cocotb.test()
 async def test_retry_under_long_unbroken_arms(dut):
-    """Eight retries per slot at the minimum timeout, all inside one unbroken run of arms."""
+    """Retry chains at the minimum timeout, restarted at their abort, inside unbroken arms."""
     bench = RetxBench(dut, SEED + 9)
     rng = bench.rng
     timeout = 1024
@@ -355,10 +430,21 @@ async def test_retry_under_long_unbroken_arms(dut):
             return slot_arm(rng.choice(others), rng=rng)
         return None
 
+    # A chain that ends in its abort starts again at once
+    def restart(cycle, event):
+        if event["kind"] == TIMER_ABORT and cycle < last - 2 * timeout:
+            when = cycle + 1
+            while when in bench.schedule:
+                when += 1
+            bench.schedule[when] = slot_arm(event["slot"], kind=TIMER_RETRY, rng=rng)
+
     bench.arms = arms
+    bench.on_event = restart
     await bench.run(last)
-    counts = {slot: bench.model.entries[(False, slot)].fired for slot in retry_slots}
-    assert all(count >= 8 for count in counts.values()), f"retry events per slot {counts}"
+    counts = {slot: sum(1 for _, e in bench.events if e["slot"] == slot and e["kind"] == TIMER_RETRY)
+              for slot in retry_slots}
+    assert all(count >= 6 for count in counts.values()), f"retry events per slot {counts}"
+    bench.on_event = None
     await bench.drain()
 
 
@@ -445,17 +531,7 @@ async def arm_meets_visit(dut, seed, kind, wheels):
     delay = timeout if kind == TIMER_RETRY else retention
     await bench.start(timeout=timeout, retention=retention)
 
-    # The wheel's phase, found from one event on each wheel
-    bench.schedule[2] = slot_arm(0, rng=rng)
-    bench.schedule[3] = group_arm(0)
-    while len(bench.events) < 2:
-        await bench.step()
-    phase = {}
-    for cycle, event in bench.events:
-        per_group = event["kind"] == TIMER_GROUP
-        address = event["group"] if per_group else event["slot"]
-        period = GROUP_PERIOD if per_group else SLOT_PERIOD
-        phase[per_group] = (cycle - address) % period
+    phase = await find_phase(bench)
 
     # Each case places its entry's only visit inside the window in the middle
     # of the window, then hits the entry at an offset from that visit
@@ -508,6 +584,23 @@ async def arm_meets_visit(dut, seed, kind, wheels):
             assert (per_group, address, second_fire) in seen, (
                 f"entry {address} of the {wheel} wheel, armed again at offset {offset},"
                 f" did not fire at cycle {second_fire}")
+
+
+async def find_phase(bench):
+    """The wheels' phases, found from one event on each wheel."""
+    start = bench.cycle + 2
+    bench.schedule[start] = slot_arm(0, rng=bench.rng)
+    bench.schedule[start + 1] = group_arm(0)
+    seen = len(bench.events)
+    while len(bench.events) < seen + 2:
+        await bench.step()
+    phase = {}
+    for cycle, event in bench.events[seen:]:
+        per_group = event["kind"] == TIMER_GROUP
+        address = event["group"] if per_group else event["slot"]
+        period = GROUP_PERIOD if per_group else SLOT_PERIOD
+        phase[per_group] = (cycle - address) % period
+    return phase
 
 
 def replaced_fire(fire, offset, delay, period):
