@@ -240,7 +240,54 @@ P6     inr_track   Write-back of both tables, outputs
 A header's decision reaches its ingress six cycles after the header's
 handshake. Allocation and the quota decision are made at P5, where the state
 is final. Timer events are granted only when the control queue has room for
-everything that the events in flight may emit.
+everything that the events in flight may emit. A retry event needs one entry
+beyond the abort reserve and an abort event needs two.
+
+Retries and aborts
+------------------
+
+The contribution that allocates a slot also arms the slot's deadline in the
+same event. The slot then carries a retry chain, or, when RETRIES is 0, the
+abort deadline alone. The track entry holds a retry budget of two bits,
+loaded at the allocation with RETRIES limited to 3, because no operation has
+more than three retry deadlines. A completion at the root and a RESULT from
+the parent arm the retention deadline, which replaces the chain. An
+allocation that also opens an entry past an IDLE base therefore arms the
+group deadline through a check event, as a root completion does.
+
+A retry or abort event acts only if the window entry of its group and
+sequence still holds its slot in COLLECT or UPWAIT and the track entry has
+its generation. It is otherwise ignored, which covers events of slots that
+were freed or reallocated since. The actions are listed in the following
+table.
+
+========  ==================================  =============================================
+Event     State                               Action
+========  ==================================  =============================================
+Retry     COLLECT, budget left                One RETRANSMIT_REQUEST, multicast to the
+                                              children mask less the arrival bitmap. The
+                                              budget drops by one
+Retry     UPWAIT, data complete, budget left  Upward resend (SEND_RESEND) read back from the
+                                              slot. The budget drops by one
+Retry     UPWAIT, not data complete           Nothing, and the budget is kept
+Retry     No budget left                      Nothing
+Abort     COLLECT or UPWAIT                   ABORT down, and up unless root, fault
+                                              ABORT_TIMEOUT, slot freed, ABORTED
+========  ==================================  =============================================
+
+A RETRANSMIT_REQUEST from the parent and a NACK for no slot or window do not
+touch the budget. The parent's request resends at once when data complete is
+set, and the NACK leaves the resend to the next retry deadline.
+
+An abort frees the slot, and the slot's release event disarms its deadline.
+Retry events that arrive between the abort and the release find the entry
+ABORTED and are ignored. A destroy leaves open operations armed, because they
+must still finish or abort within the retry bound before the closed period
+can start.
+
+The new work shares the slot and generation compare of the retention event,
+so the only addition to the P5 loop is the decrement of the budget. The
+request's bitmap and the resend fields feed only the write-back registers.
 
 Slot return
 -----------
@@ -282,6 +329,19 @@ live deadline. The group wheel has a 1,024-entry RAM and never re-arms.
 Deadlines are compared with a free-running 32-bit cycle counter in serial
 arithmetic, and the two wheels alternate when both fire.
 
+A slot holds one deadline at a time, so an operation's retry and abort
+deadlines form one chain. The re-arm RAM stores a two-bit round with each
+re-armed deadline. Rounds 0 to 2 fire as retry events and re-arm at the
+previous deadline plus TIMEOUT. Round 3 fires as an abort event and disarms
+the slot, so the abort falls four timeouts after the arm when TIMEOUT is
+unchanged. An abort armed directly (RETRIES = 0) uses a delay of four times
+TIMEOUT.
+
+A due entry that cannot fire because the event register is still held makes
+the wheel rewind to that entry and read it again. The wheel therefore waits
+while the event pipeline takes no timer events, and no deadline is passed
+over. The assertion a_due_held checks the rewind.
+
 Memories
 ========
 
@@ -298,7 +358,7 @@ Slot track table            1      512 entries     inr_track
 Free list and owner table   2      512 entries     inr_slot
 Pending sends               1      512 entries     inr_egress
 Slot deadlines              1      512 x 65        inr_retx
-Re-armed deadlines          1      512 x 32        inr_retx
+Re-armed deadlines          1      512 x 34        inr_retx
 Group deadlines             1      1,024 x 51      inr_retx
 ==========================  =====  ==============  ================================
 

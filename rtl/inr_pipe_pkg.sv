@@ -15,6 +15,7 @@ package inr_pipe_pkg;
   localparam int SENDS_W = 6;
   localparam int EMIT_W = 2;
   localparam int CTRL_COUNT_W = $clog2(CTRL_QUEUE_DEPTH) + 1;
+  localparam int RETRY_W = $clog2(RETRY_DEADLINES + 1);
 
   // Free slots offered to the decision stage, one per decision still ahead
   localparam int CANDIDATES = 3;
@@ -24,6 +25,7 @@ package inr_pipe_pkg;
   typedef logic [EMIT_W-1:0] emit_t;
   typedef logic [CTRL_COUNT_W-1:0] ctrl_count_t;
   typedef logic [INGRESS_W-1:0] ingress_t;
+  typedef logic [RETRY_W-1:0] retry_count_t;
 
   // ============================================================================
   // Table entries
@@ -75,6 +77,7 @@ package inr_pipe_pkg;
     logic         data_complete;
     flags_t       flags;
     logic         poison;
+    retry_count_t retries_left;
     sends_t       sends;
     logic         free_pending;
   } track_entry_t;

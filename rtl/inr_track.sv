@@ -28,10 +28,7 @@ module inr_track
     output fault_t                                   o_fault,
     output logic                                     o_cmd_rsp_valid,
     output cmd_rsp_t                                 o_cmd_rsp,
-    // verilator lint_off UNUSEDSIGNAL
-    // Retry budget of the retransmission deadlines, not yet armed here
     input  logic        [                       3:0] i_retries,
-    // verilator lint_on UNUSEDSIGNAL
     output pipe_count_t                              o_count
 );
 
@@ -70,6 +67,7 @@ module inr_track
   logic                              decide_valid_r;
   decide_in_t                        decide_in_r;
   quota_t                            unreserved_r;
+  retry_count_t                      retry_budget_r;
 
   // ============================================================================
   // P4 context merge and track read
@@ -191,6 +189,13 @@ module inr_track
     decide_in_r <= decide_in;
   end
 
+  // Budgets above the number of retry deadlines are never reached
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retry_budget_r <= retry_count_t'(RETRY_DEADLINES);
+    else if (i_retries > 4'(RETRY_DEADLINES)) retry_budget_r <= retry_count_t'(RETRY_DEADLINES);
+    else retry_budget_r <= retry_count_t'(i_retries);
+  end
+
   track_entry_t track_rdata;
 
   inr_ram_1r1w #(
@@ -224,6 +229,7 @@ module inr_track
       .i_prev_track_slot (prev_track_slot_r),
       .i_prev_track      (prev_track_r),
       .i_unreserved      (unreserved_r),
+      .i_retry_budget    (retry_budget_r),
       .o_out             (decided),
       .o_unreserved      (unreserved_nxt)
   );

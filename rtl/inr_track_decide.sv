@@ -19,6 +19,7 @@ module inr_track_decide
     input  slot_t        i_prev_track_slot,
     input  track_entry_t i_prev_track,
     input  quota_t       i_unreserved,
+    input  retry_count_t i_retry_budget,
     output decide_t      o_out,
     output quota_t       o_unreserved
 );
@@ -52,11 +53,11 @@ module inr_track_decide
     return arm;
   endfunction
 
-  function automatic timer_arm_t retention_arm(input slot_t slot, input gen_t gen,
-                                               input group_t group, input seq_t seq);
+  function automatic timer_arm_t slot_arm(input timer_kind_e kind, input slot_t slot,
+                                          input gen_t gen, input group_t group, input seq_t seq);
     timer_arm_t arm;
     arm       = '0;
-    arm.kind  = TIMER_RETENTION;
+    arm.kind  = kind;
     arm.slot  = slot;
     arm.gen   = gen;
     arm.group = group;
@@ -68,10 +69,10 @@ module inr_track_decide
   // Newest context and track entry
   // ============================================================================
 
-  evt_t                        e;
+  evt_t                        incoming;
   logic                        same_group;
   logic                        created_now;
-  ctx_entry_t                  c;
+  ctx_entry_t                  group_context;
   cfg_check_t                  check;
   logic         [WINDOW_W-1:0] index;
   logic         [WINDOW_W-1:0] index4;
@@ -79,31 +80,31 @@ module inr_track_decide
   slot_t                       slot;
   logic                        hit_last;
   logic                        hit_prev;
-  track_entry_t                t;
+  track_entry_t                track;
   child_count_t                last_child;
 
   // Comparisons against the last event were made a stage earlier, so only
   // the selects sit between its registered result and this decision
-  assign e = i_in.evt;
+  assign incoming = i_in.evt;
   assign same_group = i_in.same_group;
   assign created_now = same_group && i_last.created;
-  assign c = same_group ? i_last.ctx : i_in.ctx;
+  assign group_context = same_group ? i_last.ctx : i_in.ctx;
   assign check = created_now ? i_in.check_create : i_in.check;
   assign last_child = created_now ? i_in.last_child_create : i_in.last_child;
-  assign index = e.seq[WINDOW_W-1:0];
+  assign index = incoming.seq[WINDOW_W-1:0];
   assign index4 = index ^ WINDOW_W'(WINDOW / 2);
 
   // A slot that the last event allocated is not yet in i_in.ctx
-  assign alloc_hit = e.kind == EVT_HDR && same_group && i_in.same_index && i_last.alloc;
+  assign alloc_hit = incoming.kind == EVT_HDR && same_group && i_in.same_index && i_last.alloc;
   assign slot = alloc_hit ? i_last.alloc_slot.slot : i_in.track_slot;
   assign hit_last = i_last.valid && i_last.track_write
       && (alloc_hit || i_last.track_slot == i_in.track_slot);
   assign hit_prev = i_prev_track_write && i_prev_track_slot == i_in.track_slot;
 
   always_comb begin
-    if (hit_last) t = i_last.track;
-    else if (hit_prev) t = i_prev_track;
-    else t = i_track_rdata;
+    if (hit_last) track = i_last.track;
+    else if (hit_prev) track = i_prev_track;
+    else track = i_track_rdata;
   end
 
   // ============================================================================
@@ -131,7 +132,7 @@ module inr_track_decide
   // Equality against the base, so no subtraction sits in the loop
   always_comb begin
     if (index >= last_low) begin
-      last_in_window = e.seq[SEQ_W-1:WINDOW_W] == i_last.ctx.base[SEQ_W-1:WINDOW_W];
+      last_in_window = incoming.seq[SEQ_W-1:WINDOW_W] == i_last.ctx.base[SEQ_W-1:WINDOW_W];
     end else begin
       last_in_window = i_in.seq_hi_less == i_last.ctx.base[SEQ_W-1:WINDOW_W];
     end
@@ -154,7 +155,7 @@ module inr_track_decide
 
   // Taken against the newest base, because the last event may have moved the
   // base past s - 4, which puts s + 4 at that entry
-  assign position  = index - c.base[WINDOW_W-1:0];
+  assign position  = index - group_context.base[WINDOW_W-1:0];
   assign has_prev4 = in_window && position[WINDOW_W-1];
   assign past_base = in_window && position != '0;
 
@@ -163,7 +164,7 @@ module inr_track_decide
   assign advance   = same_group ? i_last.ctx.base[3:0] - i_in.ctx.base[3:0] : 4'd0;
 
   always_comb begin
-    if (created_now) older = e.seq[SEQ_W-1];
+    if (created_now) older = incoming.seq[SEQ_W-1];
     else
       older = i_in.dist_window || (i_in.dist_older && !(i_in.dist_far && i_in.dist_low < advance));
     older = older && !in_window;
@@ -177,26 +178,33 @@ module inr_track_decide
   // start from them early. The release of s - 4 at completion comes late and
   // selects between two advances taken in parallel.
   logic              exists;
+  logic              slot_timer_hit;
   logic              retention_hit;
+  logic              deadline_hit;
   logic              plain_group_timer;
   logic [WINDOW-1:0] timer_released;
   logic [WINDOW-1:0] released_keep;
   logic              prev4_open;
 
-  assign exists = c.state != GROUP_FREE;
-  assign retention_hit = e.kind == EVT_TIMER && e.timer == TIMER_RETENTION && exists
-      && in_window && entry.state == ENTRY_RETAIN && entry.slot == e.slot && t.gen == e.gen;
-  assign plain_group_timer = e.kind == EVT_TIMER && e.timer == TIMER_GROUP && exists
-      && e.seq != CLOSED_MARKER;
+  assign exists = group_context.state != GROUP_FREE;
+  // A slot deadline still belongs to the entry only with the same slot and
+  // generation, so an event of a freed or reallocated slot is ignored
+  assign slot_timer_hit = incoming.kind == EVT_TIMER && exists && in_window
+      && entry.slot == incoming.slot && track.gen == incoming.gen;
+  assign retention_hit = slot_timer_hit && incoming.timer == TIMER_RETENTION
+      && entry.state == ENTRY_RETAIN;
+  assign deadline_hit = slot_timer_hit && entry.state inside {ENTRY_COLLECT, ENTRY_UPWAIT};
+  assign plain_group_timer = incoming.kind == EVT_TIMER && incoming.timer == TIMER_GROUP && exists
+      && incoming.seq != CLOSED_MARKER;
   assign prev4_open = has_prev4 && state4 inside {ENTRY_RETAIN, ENTRY_ABORTED, ENTRY_IDLE};
 
   always_comb begin
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
       timer_released[slot_index] = (retention_hit && index == WINDOW_W'(slot_index))
-          || (plain_group_timer && (c.entries[slot_index].state == ENTRY_ABORTED
-          || (base_idle && any_below && c.base[WINDOW_W-1:0] == WINDOW_W'(slot_index))));
-      released_keep[slot_index] = e.kind != EVT_CMD
-          && (c.entries[slot_index].state == ENTRY_RELEASED || timer_released[slot_index]);
+          || (plain_group_timer && (group_context.entries[slot_index].state == ENTRY_ABORTED
+          || (base_idle && any_below && group_context.base[WINDOW_W-1:0] == WINDOW_W'(slot_index))));
+      released_keep[slot_index] = incoming.kind != EVT_CMD
+          && (group_context.entries[slot_index].state == ENTRY_RELEASED || timer_released[slot_index]);
     end
   end
 
@@ -204,8 +212,8 @@ module inr_track_decide
   // Decision
   // ============================================================================
 
-  ctx_entry_t   nc;
-  track_entry_t nt;
+  ctx_entry_t   next_context;
+  track_entry_t next_track;
   quota_t       unreserved;
   decide_t      out;
   logic         is_data;
@@ -218,11 +226,12 @@ module inr_track_decide
   rank_t        down_rank;
   logic         abort_now;
   logic         abort_up;
+  logic         resend;
   fault_kind_e  abort_fault;
 
   always_comb begin
-    nc = c;
-    nt = t;
+    next_context = group_context;
+    next_track = track;
     unreserved = i_unreserved;
     out = '0;
     free_entry = 1'b0;
@@ -230,57 +239,59 @@ module inr_track_decide
     opened_below = 1'b0;
     abort_now = 1'b0;
     abort_up = 1'b0;
+    resend = 1'b0;
     abort_fault = FAULT_ABORT_RECEIVED;
 
-    is_data = e.opcode inside {OPC_CONTRIBUTION, OPC_RESULT};
-    count_ok = !(in_window && holds_slot(entry.state)) || e.elem_count == t.elem_count;
+    is_data = incoming.opcode inside {OPC_CONTRIBUTION, OPC_RESULT};
+    count_ok = !(in_window && holds_slot(entry.state)) || incoming.elem_count == track.elem_count;
     candidate = i_last.valid && i_last.alloc;
-    down_rank = c.root ? '0 : c.up_rank;
+    down_rank = group_context.root ? '0 : group_context.up_rank;
 
     out.valid = i_valid;
-    out.group = e.group;
-    out.ctx_write = e.kind != EVT_RELEASE;
+    out.group = incoming.group;
+    out.ctx_write = incoming.kind != EVT_RELEASE;
     out.track_slot = slot;
-    out.port = e.port;
-    out.dec_valid = e.kind == EVT_HDR;
+    out.port = incoming.port;
+    out.dec_valid = incoming.kind == EVT_HDR;
     out.dec.action = DEC_DROP;
     out.alloc_index = index;
-    out.alloc_seq = e.seq;
+    out.alloc_seq = incoming.seq;
 
     // Fault record fields of the event
-    out.fault.group = e.group;
-    out.fault.seq = e.seq;
-    out.fault.rank = e.kind == EVT_HDR ? e.rank : '0;
+    out.fault.group = incoming.group;
+    out.fault.seq = incoming.seq;
+    out.fault.rank = incoming.kind == EVT_HDR ? incoming.rank : '0;
 
     // Control packet fields shared by every kind
-    out.ctrl.pkt.group = e.group;
-    out.ctrl.pkt.seq = e.seq;
-    out.ctrl.pkt.dtype = c.dtype;
-    out.ctrl.pkt.op = c.op;
-    out.ctrl.parent_port = c.parent_port;
-    out.ctrl.up_rank = c.up_rank;
+    out.ctrl.pkt.group = incoming.group;
+    out.ctrl.pkt.seq = incoming.seq;
+    out.ctrl.pkt.dtype = group_context.dtype;
+    out.ctrl.pkt.op = group_context.op;
+    out.ctrl.parent_port = group_context.parent_port;
+    out.ctrl.up_rank = group_context.up_rank;
     out.ctrl.pkt.nack_reason = NACK_NONE;
 
     // Reply to the sender of a packet, which is the parent for a downward one
-    out.ctrl.pkt.down = !e.down;
-    out.ctrl.pkt.rank = e.down ? c.up_rank : down_rank;
-    out.ctrl.pkt.dest = e.down ? port_dest(c.parent_port) : port_dest(e.rank);
+    out.ctrl.pkt.down = !incoming.down;
+    out.ctrl.pkt.rank = incoming.down ? group_context.up_rank : down_rank;
+    out.ctrl.pkt.dest = incoming.down ? port_dest(group_context.parent_port) :
+        port_dest(incoming.rank);
 
     // Send fields shared by every kind
-    out.send.group = e.group;
-    out.send.seq = e.seq;
-    out.send.op = c.op;
+    out.send.group = incoming.group;
+    out.send.seq = incoming.seq;
+    out.send.op = group_context.op;
     out.send.slot = slot;
-    out.send.gen = t.gen;
-    out.send.elem_count = t.elem_count;
+    out.send.gen = track.gen;
+    out.send.elem_count = track.elem_count;
 
-    unique case (e.kind)
+    unique case (incoming.kind)
 
       // ------------------------------------------------------------------------
       // Headers
       // ------------------------------------------------------------------------
       EVT_HDR: begin
-        if (!exists || (!e.down && !check.member) || (e.down && check.root)) begin
+        if (!exists || (!incoming.down && !check.member) || (incoming.down && check.root)) begin
           out.fault_valid = 1'b1;
           out.fault.kind = FAULT_HDR_MEMBERSHIP;
           out.count.membership = 1'b1;
@@ -296,16 +307,16 @@ module inr_track_decide
           out.fault_valid = 1'b1;
           out.fault.kind = FAULT_COUNT_MISMATCH;
           out.count.count_mismatch = 1'b1;
-        end else if (c.state == GROUP_CLOSING && c.closed) begin
+        end else if (group_context.state == GROUP_CLOSING && group_context.closed) begin
           out.ctrl_valid = 1'b1;
           out.ctrl.pkt.opcode = OPC_NACK;
           out.ctrl.pkt.nack_reason = NACK_STALE;
           out.fault_valid = 1'b1;
           out.fault.kind = FAULT_STALE;
         end else begin
-          unique case (e.opcode)
+          unique case (incoming.opcode)
             OPC_CONTRIBUTION: begin
-              if (e.down) begin
+              if (incoming.down) begin
                 out.count.unexpected = 1'b1;
               end else if (!in_window) begin
                 out.ctrl_valid = 1'b1;
@@ -316,28 +327,40 @@ module inr_track_decide
               end else begin
                 unique case (entry.state)
                   ENTRY_IDLE: begin
-                    if (c.state == GROUP_CLOSING) begin
+                    if (group_context.state == GROUP_CLOSING) begin
                       out.ctrl_valid = 1'b1;
                       out.ctrl.pkt.opcode = OPC_NACK;
                       out.ctrl.pkt.nack_reason = NACK_STALE;
                       out.fault_valid = 1'b1;
                       out.fault.kind = FAULT_STALE;
-                    end else if ((c.own_left != '0 || unreserved != '0)
+                    end else if ((group_context.own_left != '0 || unreserved != '0)
                                  && i_in.cand_valid[candidate]) begin
                       out.alloc = 1'b1;
                       out.alloc_slot = i_in.cand[candidate];
-                      nc.entries[index] = '{
+                      next_context.entries[index] = '{
                           state: ENTRY_COLLECT,
                           below: 1'b1,
                           slot: i_in.cand[candidate].slot
                       };
-                      nt = '0;
-                      nt.group = e.group;
-                      nt.seq = e.seq;
-                      nt.gen = i_in.cand[candidate].gen;
-                      nt.elem_count = e.elem_count;
+                      next_track = '0;
+                      next_track.group = incoming.group;
+                      next_track.seq = incoming.seq;
+                      next_track.gen = i_in.cand[candidate].gen;
+                      next_track.elem_count = incoming.elem_count;
+                      next_track.retries_left = i_retry_budget;
                       accept = 1'b1;
                       opened_below = 1'b1;
+
+                      // Retry chain, or the abort deadline alone without a
+                      // budget
+                      out.arm_valid = 1'b1;
+                      out.arm = slot_arm(
+                        i_retry_budget == '0 ? TIMER_ABORT : TIMER_RETRY,
+                        i_in.cand[candidate].slot,
+                        i_in.cand[candidate].gen,
+                        incoming.group,
+                        incoming.seq
+                      );
                     end else begin
                       out.ctrl_valid = 1'b1;
                       out.ctrl.pkt.opcode = OPC_NACK;
@@ -345,14 +368,14 @@ module inr_track_decide
                     end
                   end
                   ENTRY_COLLECT: begin
-                    if (t.bitmap[e.rank]) out.count.duplicate = 1'b1;
+                    if (track.bitmap[incoming.rank]) out.count.duplicate = 1'b1;
                     else accept = 1'b1;
                   end
                   ENTRY_UPWAIT: out.count.duplicate = 1'b1;
                   ENTRY_RETAIN: begin
-                    if (!t.data_complete) begin
+                    if (!track.data_complete) begin
                       out.count.duplicate = 1'b1;
-                    end else if (t.poison) begin
+                    end else if (track.poison) begin
                       out.ctrl_valid = 1'b1;
                       out.ctrl_abort = 1'b1;
                       out.ctrl.pkt.opcode = OPC_ABORT;
@@ -362,11 +385,11 @@ module inr_track_decide
                     end else begin
                       out.send_valid = 1'b1;
                       out.send.kind = SEND_REPLAY;
-                      out.send.dtype = c.dtype;
+                      out.send.dtype = group_context.dtype;
                       out.send.rank = down_rank;
-                      out.send.dest = port_dest(e.rank);
-                      out.send.flags = t.flags;
-                      nt.sends = t.sends + 1'b1;
+                      out.send.dest = port_dest(incoming.rank);
+                      out.send.flags = track.flags;
+                      next_track.sends = track.sends + 1'b1;
                       out.track_write = 1'b1;
                       out.count.replay = 1'b1;
                     end
@@ -388,51 +411,44 @@ module inr_track_decide
             end
 
             OPC_RESULT: begin
-              if (e.down && in_window && entry.state == ENTRY_UPWAIT) begin
+              if (incoming.down && in_window && entry.state == ENTRY_UPWAIT) begin
                 out.dec = '{
                     action: DEC_STORE,
                     slot: slot,
-                    gen: t.gen,
-                    child_count: c.child_count
+                    gen: track.gen,
+                    child_count: group_context.child_count
                 };
                 out.send_valid = 1'b1;
                 out.send.kind = SEND_RESULT_MCAST;
-                out.send.dtype = c.dtype;
+                out.send.dtype = group_context.dtype;
                 out.send.rank = down_rank;
                 out.send.multicast = 1'b1;
-                out.send.dest = c.children;
-                out.send.flags = e.flags;
-                nc.entries[index].state = ENTRY_RETAIN;
-                nt.flags = e.flags;
-                nt.data_complete = 1'b0;
-                nt.sends = t.sends + 1'b1;
+                out.send.dest = group_context.children;
+                out.send.flags = incoming.flags;
+                next_context.entries[index].state = ENTRY_RETAIN;
+                next_track.flags = incoming.flags;
+                next_track.data_complete = 1'b0;
+                next_track.sends = track.sends + 1'b1;
                 out.track_write = 1'b1;
                 out.arm_valid = 1'b1;
-                out.arm = retention_arm(slot, t.gen, e.group, e.seq);
+                out.arm = slot_arm(TIMER_RETENTION, slot, track.gen, incoming.group, incoming.seq);
               end else begin
                 out.count.unexpected = 1'b1;
               end
             end
 
             OPC_RETX_REQUEST: begin
-              if (!e.down) begin
+              if (!incoming.down) begin
                 out.count.unexpected = 1'b1;
-              end else if (in_window && entry.state == ENTRY_UPWAIT && t.data_complete) begin
-                out.send_valid = 1'b1;
-                out.send.kind = SEND_RESEND;
-                out.send.dtype = accumulation_type(c.dtype);
-                out.send.rank = c.up_rank;
-                out.send.dest = port_dest(c.parent_port);
-                nt.sends = t.sends + 1'b1;
-                out.track_write = 1'b1;
-                out.count.resend = 1'b1;
+              end else if (in_window && entry.state == ENTRY_UPWAIT && track.data_complete) begin
+                resend = 1'b1;
               end else if (in_window && entry.state == ENTRY_IDLE) begin
                 out.ctrl_valid = 1'b1;
                 out.ctrl.pkt.opcode = OPC_RETX_REQUEST;
                 out.ctrl.pkt.down = 1'b1;
                 out.ctrl.pkt.rank = down_rank;
                 out.ctrl.pkt.multicast = 1'b1;
-                out.ctrl.pkt.dest = c.children;
+                out.ctrl.pkt.dest = group_context.children;
               end else begin
                 out.count.unexpected = 1'b1;
               end
@@ -440,8 +456,8 @@ module inr_track_decide
 
             // No slot or window reasons wait for the next retry
             OPC_NACK: begin
-              if (e.down && in_window && entry.state == ENTRY_UPWAIT) begin
-                if (e.nack_reason == NACK_STALE) begin
+              if (incoming.down && in_window && entry.state == ENTRY_UPWAIT) begin
+                if (incoming.nack_reason == NACK_STALE) begin
                   abort_now   = 1'b1;
                   abort_fault = FAULT_ABORT_RECEIVED;
                 end
@@ -455,9 +471,9 @@ module inr_track_decide
             OPC_ABORT: begin
               if (in_window && entry.state inside {ENTRY_IDLE, ENTRY_COLLECT, ENTRY_UPWAIT}) begin
                 abort_now = 1'b1;
-                abort_up = !e.down;
+                abort_up = !incoming.down;
                 abort_fault = FAULT_ABORT_RECEIVED;
-                opened_below = !e.down && entry.state == ENTRY_IDLE;
+                opened_below = !incoming.down && entry.state == ENTRY_IDLE;
               end else begin
                 out.count.unexpected = 1'b1;
               end
@@ -476,25 +492,25 @@ module inr_track_decide
       // operation only while the entry still holds it in the phase that
       // started the send.
       EVT_DONE: begin
-        out.track_write = 1'b1;
-        nt.sends = t.sends - 1'b1;
-        if (nt.sends == '0 && t.free_pending) begin
-          out.free_valid  = 1'b1;
-          out.free_slot   = '{slot: slot, gen: t.gen};
-          nt.free_pending = 1'b0;
+        out.track_write  = 1'b1;
+        next_track.sends = track.sends - 1'b1;
+        if (next_track.sends == '0 && track.free_pending) begin
+          out.free_valid = 1'b1;
+          out.free_slot = '{slot: slot, gen: track.gen};
+          next_track.free_pending = 1'b0;
         end
 
-        if (exists && in_window && entry.slot == e.slot && t.gen == e.gen
-            && ((e.send_kind == SEND_UP_PARTIAL && entry.state == ENTRY_UPWAIT)
-             || (e.send_kind inside {SEND_ROOT_MCAST, SEND_RESULT_MCAST}
+        if (exists && in_window && entry.slot == incoming.slot && track.gen == incoming.gen
+            && ((incoming.send_kind == SEND_UP_PARTIAL && entry.state == ENTRY_UPWAIT)
+             || (incoming.send_kind inside {SEND_ROOT_MCAST, SEND_RESULT_MCAST}
                  && entry.state == ENTRY_RETAIN))) begin
-          if (e.poisoned) begin
+          if (incoming.poisoned) begin
             abort_now = 1'b1;
             abort_up = entry.state != ENTRY_RETAIN;
             abort_fault = FAULT_POISON;
-          end else if (e.sent) begin
-            nt.data_complete = 1'b1;
-            if (e.send_kind == SEND_ROOT_MCAST) nt.flags = e.flags;
+          end else if (incoming.sent) begin
+            next_track.data_complete = 1'b1;
+            if (incoming.send_kind == SEND_ROOT_MCAST) next_track.flags = incoming.flags;
           end
         end
       end
@@ -505,20 +521,20 @@ module inr_track_decide
       EVT_SLOT: begin
         if (exists && in_window && holds_slot(
                 entry.state
-            ) && entry.slot == e.slot && t.gen == e.gen) begin
+            ) && entry.slot == incoming.slot && track.gen == incoming.gen) begin
           if (entry.state == ENTRY_RETAIN) begin
-            if (e.slot_evt == SLOT_EVT_TRUNCATED) begin
+            if (incoming.slot_evt == SLOT_EVT_TRUNCATED) begin
               out.fault_valid = 1'b1;
               out.fault.kind  = FAULT_TRUNCATED;
-              out.fault.slot  = e.slot;
+              out.fault.slot  = incoming.slot;
             end else begin
-              nt.poison = 1'b1;
-              out.track_write = 1'b1;
+              next_track.poison = 1'b1;
+              out.track_write   = 1'b1;
             end
           end else begin
             abort_now = 1'b1;
             abort_up = 1'b1;
-            abort_fault = e.slot_evt == SLOT_EVT_TRUNCATED ? FAULT_TRUNCATED : FAULT_POISON;
+            abort_fault = incoming.slot_evt == SLOT_EVT_TRUNCATED ? FAULT_TRUNCATED : FAULT_POISON;
           end
         end
       end
@@ -531,14 +547,37 @@ module inr_track_decide
       // entry once an entry past it was opened from below
       EVT_TIMER: begin
         if (retention_hit) free_entry = 1'b1;
-        if (e.timer == TIMER_GROUP && exists && e.seq == CLOSED_MARKER) begin
-          if (c.state == GROUP_CLOSING && c.closed) begin
-            nc.state   = GROUP_FREE;
-            unreserved = unreserved + c.quota;
+
+        // Retries share one budget across COLLECT and UPWAIT. A retry in
+        // UPWAIT before the partial has left keeps its unit.
+        if (deadline_hit && incoming.timer == TIMER_ABORT) begin
+          abort_now   = 1'b1;
+          abort_up    = 1'b1;
+          abort_fault = FAULT_ABORT_TIMEOUT;
+        end
+        if (deadline_hit && incoming.timer == TIMER_RETRY && track.retries_left != '0) begin
+          if (entry.state == ENTRY_COLLECT) begin
+            next_track.retries_left = track.retries_left - 1'b1;
+            out.track_write = 1'b1;
+            out.ctrl_valid = 1'b1;
+            out.ctrl.pkt.opcode = OPC_RETX_REQUEST;
+            out.ctrl.pkt.down = 1'b1;
+            out.ctrl.pkt.rank = down_rank;
+            out.ctrl.pkt.multicast = 1'b1;
+            out.ctrl.pkt.dest = group_context.children & ~track.bitmap;
+          end else if (track.data_complete) begin
+            next_track.retries_left = track.retries_left - 1'b1;
+            resend = 1'b1;
+          end
+        end
+        if (incoming.timer == TIMER_GROUP && exists && incoming.seq == CLOSED_MARKER) begin
+          if (group_context.state == GROUP_CLOSING && group_context.closed) begin
+            next_context.state = GROUP_FREE;
+            unreserved = unreserved + group_context.quota;
           end
         end
         for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
-          if (timer_released[slot_index]) nc.entries[slot_index].state = ENTRY_RELEASED;
+          if (timer_released[slot_index]) next_context.entries[slot_index].state = ENTRY_RELEASED;
         end
       end
 
@@ -546,9 +585,9 @@ module inr_track_decide
       // Group check after a deadline that could not be armed at once
       // ------------------------------------------------------------------------
       EVT_CHECK: begin
-        if (exists && !c.closed && base_idle && any_below) begin
+        if (exists && !group_context.closed && base_idle && any_below) begin
           out.arm_valid = 1'b1;
-          out.arm = group_arm(e.group, GROUP_MARKER);
+          out.arm = group_arm(incoming.group, GROUP_MARKER);
         end
       end
 
@@ -558,36 +597,36 @@ module inr_track_decide
       EVT_CMD: begin
         out.rsp_valid  = 1'b1;
         out.rsp.status = CMD_OK;
-        unique case (e.cmd)
+        unique case (incoming.cmd)
           CMD_CREATE: begin
-            if (c.state == GROUP_ACTIVE) begin
+            if (group_context.state == GROUP_ACTIVE) begin
               out.rsp.status = CMD_EXISTS;
-            end else if (c.state == GROUP_CLOSING) begin
+            end else if (group_context.state == GROUP_CLOSING) begin
               out.rsp.status = CMD_CLOSING;
-            end else if (e.children == '0 || 3'(e.dtype) > 3'(DT_INT32) || 2'(e.op) > 2'(OP_MAX))
+            end else if (incoming.children == '0 || 3'(incoming.dtype) > 3'(DT_INT32) || 2'(incoming.op) > 2'(OP_MAX))
             begin
               out.rsp.status = CMD_BAD_CONFIG;
-            end else if (e.quota > unreserved) begin
+            end else if (incoming.quota > unreserved) begin
               out.rsp.status = CMD_NO_QUOTA;
             end else begin
-              nc = '0;
-              nc.state = GROUP_ACTIVE;
-              nc.children = e.children;
-              nc.child_count = e.child_count;
-              nc.parent_port = e.parent_port;
-              nc.up_rank = e.up_rank;
-              nc.root = e.root;
-              nc.dtype = e.dtype;
-              nc.op = e.op;
-              nc.quota = e.quota;
-              nc.own_left = e.quota;
-              unreserved = unreserved - e.quota;
+              next_context = '0;
+              next_context.state = GROUP_ACTIVE;
+              next_context.children = incoming.children;
+              next_context.child_count = incoming.child_count;
+              next_context.parent_port = incoming.parent_port;
+              next_context.up_rank = incoming.up_rank;
+              next_context.root = incoming.root;
+              next_context.dtype = incoming.dtype;
+              next_context.op = incoming.op;
+              next_context.quota = incoming.quota;
+              next_context.own_left = incoming.quota;
+              unreserved = unreserved - incoming.quota;
               out.created = 1'b1;
             end
           end
           CMD_DESTROY: begin
-            if (c.state == GROUP_ACTIVE) nc.state = GROUP_CLOSING;
-            else if (c.state == GROUP_CLOSING) out.rsp.status = CMD_CLOSING;
+            if (group_context.state == GROUP_ACTIVE) next_context.state = GROUP_CLOSING;
+            else if (group_context.state == GROUP_CLOSING) out.rsp.status = CMD_CLOSING;
             else out.rsp.status = CMD_NOT_FOUND;
           end
           default: ;
@@ -599,19 +638,19 @@ module inr_track_decide
       // ------------------------------------------------------------------------
       EVT_RELEASE: begin
         out.track_write = 1'b1;
-        if (t.sends == '0) begin
-          out.free_valid  = 1'b1;
-          out.free_slot   = '{slot: slot, gen: t.gen};
-          nt.free_pending = 1'b0;
+        if (track.sends == '0) begin
+          out.free_valid = 1'b1;
+          out.free_slot = '{slot: slot, gen: track.gen};
+          next_track.free_pending = 1'b0;
         end else begin
-          nt.free_pending = 1'b1;
+          next_track.free_pending = 1'b1;
         end
         out.arm_valid = 1'b1;
         out.arm = '{
             kind: TIMER_RETENTION,
             per_group: 1'b0,
             slot: slot,
-            gen: t.gen,
+            gen: track.gen,
             group: '0,
             seq: '0,
             disarm: 1'b1
@@ -622,47 +661,67 @@ module inr_track_decide
     endcase
 
     // --------------------------------------------------------------------------
+    // Upward resend from the slot
+    // --------------------------------------------------------------------------
+    if (resend) begin
+      out.send_valid = 1'b1;
+      out.send.kind = SEND_RESEND;
+      out.send.dtype = accumulation_type(group_context.dtype);
+      out.send.rank = group_context.up_rank;
+      out.send.dest = port_dest(group_context.parent_port);
+      next_track.sends = track.sends + 1'b1;
+      out.track_write = 1'b1;
+      out.count.resend = 1'b1;
+    end
+
+    // --------------------------------------------------------------------------
     // Accepted contribution and completion
     // --------------------------------------------------------------------------
 
     // The child count less one is compared, so no increment sits ahead of it
-    complete = accept && (out.alloc ? last_child == '0 : t.arrived == last_child);
+    complete = accept && (out.alloc ? last_child == '0 : track.arrived == last_child);
 
     if (accept) begin
       out.dec = '{
           action: DEC_MERGE,
-          slot: nc.entries[index].slot,
-          gen: nt.gen,
-          child_count: c.child_count
+          slot: next_context.entries[index].slot,
+          gen: next_track.gen,
+          child_count: group_context.child_count
       };
-      nt.bitmap[e.rank] = 1'b1;
-      nt.arrived = nt.arrived + 1'b1;
+      next_track.bitmap[incoming.rank] = 1'b1;
+      next_track.arrived = next_track.arrived + 1'b1;
       out.track_write = 1'b1;
-      out.track_slot = nc.entries[index].slot;
+      out.track_slot = next_context.entries[index].slot;
     end
 
     if (complete) begin
-      nt.data_complete = 1'b0;
-      nt.sends = nt.sends + 1'b1;
+      next_track.data_complete = 1'b0;
+      next_track.sends = next_track.sends + 1'b1;
       out.send_valid = 1'b1;
-      out.send.slot = nc.entries[index].slot;
-      out.send.gen = nt.gen;
-      out.send.elem_count = nt.elem_count;
-      if (c.root) begin
-        nc.entries[index].state = ENTRY_RETAIN;
+      out.send.slot = next_context.entries[index].slot;
+      out.send.gen = next_track.gen;
+      out.send.elem_count = next_track.elem_count;
+      if (group_context.root) begin
+        next_context.entries[index].state = ENTRY_RETAIN;
         out.send.kind = SEND_ROOT_MCAST;
-        out.send.dtype = c.dtype;
+        out.send.dtype = group_context.dtype;
         out.send.rank = '0;
         out.send.multicast = 1'b1;
-        out.send.dest = c.children;
+        out.send.dest = group_context.children;
         out.arm_valid = 1'b1;
-        out.arm = retention_arm(nc.entries[index].slot, nt.gen, e.group, e.seq);
+        out.arm = slot_arm(
+          TIMER_RETENTION,
+          next_context.entries[index].slot,
+          next_track.gen,
+          incoming.group,
+          incoming.seq
+        );
       end else begin
-        nc.entries[index].state = ENTRY_UPWAIT;
+        next_context.entries[index].state = ENTRY_UPWAIT;
         out.send.kind = SEND_UP_PARTIAL;
-        out.send.dtype = accumulation_type(c.dtype);
-        out.send.rank = c.up_rank;
-        out.send.dest = port_dest(c.parent_port);
+        out.send.dtype = accumulation_type(group_context.dtype);
+        out.send.rank = group_context.up_rank;
+        out.send.dest = port_dest(group_context.parent_port);
       end
     end
 
@@ -671,21 +730,21 @@ module inr_track_decide
     // --------------------------------------------------------------------------
     if (abort_now) begin
       free_entry = holds_slot(entry.state);
-      nc.entries[index].state = ENTRY_ABORTED;
-      nc.entries[index].below = entry.below || opened_below;
+      next_context.entries[index].state = ENTRY_ABORTED;
+      next_context.entries[index].below = entry.below || opened_below;
       out.ctrl_valid = 1'b1;
       out.ctrl_abort = 1'b1;
       out.ctrl.pkt.opcode = OPC_ABORT;
       out.ctrl.pkt.down = 1'b1;
       out.ctrl.pkt.rank = down_rank;
       out.ctrl.pkt.multicast = 1'b1;
-      out.ctrl.pkt.dest = c.children;
-      out.ctrl.with_up = abort_up && !c.root;
+      out.ctrl.pkt.dest = group_context.children;
+      out.ctrl.with_up = abort_up && !group_context.root;
       out.fault_valid = 1'b1;
       out.fault.kind = abort_fault;
       out.fault.slot = holds_slot(entry.state) ? entry.slot : '0;
       out.arm_valid = 1'b1;
-      out.arm = group_arm(e.group, GROUP_MARKER);
+      out.arm = group_arm(incoming.group, GROUP_MARKER);
       out.count.aborted = 1'b1;
     end
 
@@ -702,11 +761,11 @@ module inr_track_decide
         out.check_valid = 1'b1;
       end else begin
         out.arm_valid = 1'b1;
-        out.arm = group_arm(e.group, GROUP_MARKER);
+        out.arm = group_arm(incoming.group, GROUP_MARKER);
       end
     end
 
-    out.track = nt;
+    out.track = next_track;
   end
 
   // ============================================================================
@@ -729,15 +788,15 @@ module inr_track_decide
   decide_t                         final_out;
 
   assign release_any = free_entry || free_prev4;
-  assign apply = e.kind != EVT_RELEASE && nc.state != GROUP_FREE;
+  assign apply = incoming.kind != EVT_RELEASE && next_context.state != GROUP_FREE;
   assign base_high_next = same_group ? i_last.ctx.base[SEQ_W-1:WINDOW_W] + 1'b1
                                      : i_in.base_high_next;
 
   inr_track_window u_window (
       .i_apply         (apply),
-      .i_ctx           (nc),
-      .i_own_left      (c.own_left),
-      .i_shared_held   (c.shared_held),
+      .i_ctx           (next_context),
+      .i_own_left      (group_context.own_left),
+      .i_shared_held   (group_context.shared_held),
       .i_unreserved    (i_unreserved),
       .i_unreserved_evt(unreserved),
       .i_alloc         (out.alloc),
@@ -759,7 +818,7 @@ module inr_track_decide
     if (closed_start) begin
       final_out.ctx.closed = 1'b1;
       final_out.arm_valid  = 1'b1;
-      final_out.arm        = group_arm(e.group, CLOSED_MARKER);
+      final_out.arm        = group_arm(incoming.group, CLOSED_MARKER);
     end
     final_out.rsp.state = final_out.ctx.state;
   end
@@ -773,7 +832,7 @@ module inr_track_decide
 `ifndef SYNTHESIS
   logic uses_entry_slot;
 
-  assign uses_entry_slot = i_valid && e.kind == EVT_HDR && c.state != GROUP_FREE && in_window
+  assign uses_entry_slot = i_valid && incoming.kind == EVT_HDR && group_context.state != GROUP_FREE && in_window
       && holds_slot(
       entry.state
   );
@@ -786,16 +845,16 @@ module inr_track_decide
 
   a_send_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && e.kind == EVT_DONE |-> t.sends != '0);
+      i_valid && incoming.kind == EVT_DONE |-> track.sends != '0);
 
   a_send_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && out.send_valid |-> nt.sends != '0);
+      i_valid && out.send_valid |-> next_track.sends != '0);
 
   a_quota_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && e.kind != EVT_RELEASE && nc.state != GROUP_FREE
-      |-> o_unreserved <= quota_t'(SLOTS) && settled.own_left <= nc.quota);
+      i_valid && incoming.kind != EVT_RELEASE && next_context.state != GROUP_FREE
+      |-> o_unreserved <= quota_t'(SLOTS) && settled.own_left <= next_context.quota);
 
   // One arm per event, and a closed group never gets the plain group deadline
   a_one_arm :
@@ -804,7 +863,7 @@ module inr_track_decide
 
   a_closed_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && c.closed && out.arm_valid && out.arm.per_group |-> out.arm.seq == CLOSED_MARKER);
+      i_valid && group_context.closed && out.arm_valid && out.arm.per_group |-> out.arm.seq == CLOSED_MARKER);
 
   // IDLE entries are never marked opened from below
   for (genvar slot_index = 0; slot_index < WINDOW; slot_index++) begin : g_below_assert
@@ -818,7 +877,7 @@ module inr_track_decide
 
   always_comb begin
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
-      released_state[slot_index] = nc.entries[slot_index].state == ENTRY_RELEASED
+      released_state[slot_index] = next_context.entries[slot_index].state == ENTRY_RELEASED
           || (release4 && index4 == WINDOW_W'(slot_index));
     end
   end
@@ -826,12 +885,12 @@ module inr_track_decide
   // Commands release nothing, and a base entry is never left RELEASED
   a_released_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && apply && e.kind != EVT_CMD |-> released_state == (released_keep
+      i_valid && apply && incoming.kind != EVT_CMD |-> released_state == (released_keep
       | (release4 ? WINDOW'(1) << index4 : '0)));
 
   a_base_not_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && exists |-> c.entries[c.base[WINDOW_W-1:0]].state != ENTRY_RELEASED);
+      i_valid && exists |-> group_context.entries[group_context.base[WINDOW_W-1:0]].state != ENTRY_RELEASED);
 
   a_release_holds_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && free_entry |-> !free_prev4);

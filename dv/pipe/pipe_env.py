@@ -48,6 +48,7 @@ class PipeBench:
         self.in_reset = False
         self.was_in_reset = False
         self.dut_counts = Counter()
+        self.retries = 3
         self.clear()
 
         # Hooks and logs
@@ -64,7 +65,7 @@ class PipeBench:
 
     def clear(self):
         """Tables, queues and expected outputs, as after a reset."""
-        self.model = m.PipeModel(self.ctrl_room)
+        self.model = m.PipeModel(self.ctrl_room, self.retries)
         self.model_counts = Counter(self.dut_counts)
 
         # Driver queues
@@ -93,6 +94,7 @@ class PipeBench:
         self.disarm_pending = {}
         self.merged = set()
         self.retention_armed = {}
+        self.deadline_armed = {}
         self.group_armed = {}
         self.trunc_next = {}
         self.last_hdr_port = PORTS - 1
@@ -147,7 +149,7 @@ class PipeBench:
         dut.i_timer.value = 0
         dut.i_cmd_valid.value = 0
         dut.i_cmd.value = 0
-        dut.i_retries.value = 3
+        dut.i_retries.value = self.retries
 
     # ==========================================================================
     # Cycle loop
@@ -453,8 +455,10 @@ class PipeBench:
                 self.arm_log.append(arm)
                 if arm["per_group"]:
                     self.group_armed[arm["group"]] = arm
-                else:
+                elif arm["kind"] == m.TIMER_RETENTION:
                     self.retention_armed[(arm["group"], arm["seq"])] = arm
+                else:
+                    self.deadline_armed[(arm["group"], arm["seq"])] = arm
 
         if int(dut.o_fault_valid.value):
             fault = f.FAULT.unpack(value(dut.o_fault))
@@ -547,6 +551,17 @@ class PipeBench:
     def expire_retention(self, gid, seq):
         arm = self.retention_armed.pop((gid, seq % 65536))
         self.timer(m.TIMER_RETENTION, gid, arm["seq"], arm["slot"], arm["gen"])
+
+    def expire_deadline(self, gid, seq, kind=m.TIMER_RETRY):
+        """A retry or abort deadline of the operation's last arm fires."""
+        arm = self.deadline_armed[(gid, seq % 65536)]
+        self.timer(kind, gid, arm["seq"], arm["slot"], arm["gen"])
+
+    def set_retries(self, retries):
+        """The RETRIES register, for operations opened from now on."""
+        self.retries = retries
+        self.model.retries = retries
+        self.put("i_retries", retries)
 
     def expire_group(self, gid):
         arm = self.group_armed.pop(gid)

@@ -22,7 +22,7 @@ OK, EXISTS, CLOSING_STATUS, NO_QUOTA, NOT_FOUND, BAD_CONFIG = range(6)
 FREE, ACTIVE, CLOSING = range(3)
 
 HDR_TYPE, HDR_OPERATOR, HDR_MEMBERSHIP, COUNT_MISMATCH = 4, 5, 7, 8
-STALE, TRUNCATED, POISON, ABORT_RECEIVED, POISONED_RETAIN = 9, 10, 11, 12, 14
+STALE, TRUNCATED, POISON, ABORT_RECEIVED, ABORT_TIMEOUT, POISONED_RETAIN = 9, 10, 11, 12, 13, 14
 
 IDLE, COLLECT, UPWAIT, RETAIN, ABORTED, RELEASED = range(6)
 HOLDS_SLOT = (COLLECT, UPWAIT, RETAIN)
@@ -33,6 +33,7 @@ WINDOW = 8
 GEN_MODULO = 16
 CTRL_QUEUE_DEPTH = 16
 CTRL_ABORT_RESERVE = 4
+RETRY_DEADLINES = 3
 
 # The group deadline armed at the start of the closed period is told apart
 # from the one armed at an abort or for an IDLE base entry by its sequence
@@ -102,6 +103,10 @@ class Operation:
     poison: bool = False
     sends: int = 0
     detached: bool = False
+    retries_left: int = 0
+
+    def bitmap(self):
+        return sum(1 << rank for rank in self.arrived)
 
 
 @dataclass
@@ -130,8 +135,9 @@ class PipeModel:
     against the rules and then hands the slot back with free_returned().
     """
 
-    def __init__(self, ctrl_room):
+    def __init__(self, ctrl_room, retries=3):
         self.ctrl_room = ctrl_room
+        self.retries = retries
         self.groups = {}
         self.ops = {}
         self.unreserved = SLOTS
@@ -358,10 +364,14 @@ class PipeModel:
                         self.reply(out, group, hdr, NACK, NACK_NO_SLOT)
                     else:
                         slot, gen = taken
-                        self.ops[slot] = Operation(gid, seq, gen, hdr["elem_count"])
+                        budget = min(self.retries, RETRY_DEADLINES)
+                        self.ops[slot] = Operation(gid, seq, gen, hdr["elem_count"],
+                                                   retries_left=budget)
                         self.owner[slot] = (gid, seq)
                         entry.state, entry.slot, entry.below = COLLECT, slot, True
                         out.alloc = slot
+                        out.arm = dict(kind=TIMER_RETRY if budget else TIMER_ABORT, per_group=0,
+                                       slot=slot, gen=gen, group=gid, seq=seq, disarm=0)
                         self.accept(out, group, hdr)
                         self.opened_below(out, gid, distance, base_idle)
             elif state == COLLECT:
@@ -405,9 +415,7 @@ class PipeModel:
             if not hdr["down"]:
                 out.counts["unexpected"] += 1
             elif state == UPWAIT and operation.data_complete:
-                self.send(out, RESEND, entry.slot, gid, seq, accumulation_type(group.dtype),
-                          group.up_rank, group.parent_port)
-                out.counts["resend"] += 1
+                self.resend(out, group, entry.slot, gid, seq)
             elif state == IDLE:
                 self.emit(out, self.packet(group, gid, seq, RETX_REQUEST, 1, group.down_rank(),
                                            group.children, 1), False)
@@ -434,6 +442,11 @@ class PipeModel:
 
         self.settle(gid, out)
         return out
+
+    def resend(self, out, group, slot, gid, seq):
+        self.send(out, RESEND, slot, gid, seq, accumulation_type(group.dtype), group.up_rank,
+                  group.parent_port)
+        out.counts["resend"] += 1
 
     def accept(self, out, group, hdr):
         gid, seq = hdr["group"], hdr["seq"]
@@ -526,6 +539,8 @@ class PipeModel:
             if entry is not None and entry.state == RETAIN:
                 entry.state = RELEASED
                 self.detach(group, entry.slot, out)
+        elif event["kind"] in (TIMER_RETRY, TIMER_ABORT):
+            self.deadline(out, group, event)
         elif event["kind"] == TIMER_GROUP and group.state != FREE:
             if event["seq"] == CLOSED_MARKER:
                 if group.state == CLOSING and group.closed:
@@ -540,6 +555,27 @@ class PipeModel:
                     group.base_entry().state = RELEASED
         self.settle(gid, out)
         return out
+
+    def deadline(self, out, group, event):
+        """Retry and abort deadlines of an open operation. A retry in UPWAIT
+        before data complete leaves the budget as it was."""
+        gid, seq, slot = event["group"], event["seq"], event["slot"]
+        entry = self.entry_of(gid, seq, slot, event["gen"])
+        if entry is None or entry.state not in (COLLECT, UPWAIT):
+            return
+        operation = self.ops[slot]
+        if event["kind"] == TIMER_ABORT:
+            self.abort(out, gid, seq, True, ABORT_TIMEOUT)
+        elif operation.retries_left == 0:
+            return
+        elif entry.state == COLLECT:
+            operation.retries_left -= 1
+            missing = group.children & ~operation.bitmap()
+            self.emit(out, self.packet(group, gid, seq, RETX_REQUEST, 1, group.down_rank(),
+                                       missing, 1), False)
+        elif operation.data_complete:
+            operation.retries_left -= 1
+            self.resend(out, group, slot, gid, seq)
 
     # --------------------------------------------------------------------------
     # Commands

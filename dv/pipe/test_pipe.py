@@ -976,15 +976,16 @@ async def test_idle_base_released_by_completion(dut):
     bench.create(161, mask(5, 21), parent_port=40, quota=8)
     await bench.settle()
 
-    # Nobody opened op 0. Each opening past it arms the group deadline, and
-    # the completion of op 4 releases it.
+    # Nobody opened op 0. An opening past it also arms its retry deadline, so
+    # the group deadline follows from a check while op 0 is still the base,
+    # and the completion of op 4 releases it.
     for seq in range(1, 5):
         bench.contribute(160, seq, 1)
         bench.contribute(160, seq, 2)
     await bench.settle()
     assert bench.model.group(160).base == 1 and entry_state(bench, 160, 8) == m.IDLE
     group_arms = [arm for arm in bench.arm_log if arm["group"] == 160 and arm["per_group"]]
-    assert [arm["seq"] for arm in group_arms] == [m.GROUP_MARKER] * 4
+    assert group_arms and all(arm["seq"] == m.GROUP_MARKER for arm in group_arms)
     bench.contribute(160, 0, 1)
     bench.contribute(160, 8, 2)
     await bench.settle()
@@ -1187,3 +1188,374 @@ async def test_group_deadline_markers(dut):
     await bench.settle()
     assert bench.model.group(210).state == m.FREE
     bench.finish(minimum_decisions=5)
+
+
+# ==============================================================================
+# Retry and abort deadlines
+# ==============================================================================
+
+def deadline_arms(bench, gid):
+    return [arm for arm in bench.arm_log if arm["group"] == gid and not arm["per_group"]
+            and arm["kind"] in (m.TIMER_RETRY, m.TIMER_ABORT)]
+
+
+def control(bench, gid, opcode):
+    return [packet for _, packet in bench.ctrl_log if packet["group"] == gid
+            and packet["opcode"] == opcode]
+
+
+@cocotb.test()
+async def test_deadline_arming(dut):
+    """The first accepted contribution arms the retry chain, or the abort alone."""
+    bench = await new_bench(dut)
+    bench.create(220, mask(1, 2, 3), parent_port=30, quota=4)
+    bench.create(221, mask(4), root=True, quota=2)
+    await bench.settle()
+
+    # Later contributions, duplicates and NACKed ones arm nothing
+    bench.contribute(220, 0, 1)
+    bench.contribute(220, 0, 1)
+    bench.contribute(220, 0, 2)
+    bench.contribute(220, 9, 3)
+    await bench.settle()
+    arms = deadline_arms(bench, 220)
+    slot, gen = bench.slot_of(220, 0)
+    assert [(a["kind"], a["seq"], a["slot"], a["gen"]) for a in arms] == \
+        [(m.TIMER_RETRY, 0, slot, gen)], arms
+
+    # A one-child root completes at once, so retention replaces the chain
+    bench.contribute(221, 0, 4)
+    await bench.settle()
+    assert not deadline_arms(bench, 221)
+    assert bench.retention_armed[(221, 0)]["kind"] == m.TIMER_RETENTION
+
+    # Without a budget only the abort deadline is armed, and RETRIES counts
+    # for operations opened after it changed
+    bench.set_retries(0)
+    await bench.cycles(4)
+    bench.contribute(220, 1, 2)
+    await bench.settle()
+    bench.set_retries(9)
+    await bench.cycles(4)
+    bench.contribute(220, 2, 3)
+    await bench.settle()
+    kinds = [a["kind"] for a in deadline_arms(bench, 220)]
+    assert kinds == [m.TIMER_RETRY, m.TIMER_ABORT, m.TIMER_RETRY], kinds
+    assert bench.model.ops[bench.slot_of(220, 2)[0]].retries_left == m.RETRY_DEADLINES
+    bench.finish(minimum_decisions=7)
+
+
+@cocotb.test()
+async def test_retry_in_collect(dut):
+    """A retry asks exactly the missing children, once per deadline, within the budget."""
+    bench = await new_bench(dut)
+    children = (1, 17, 33, 49, 62)
+    bench.create(222, mask(*children), parent_port=20, up_rank=11, quota=2)
+    bench.create(223, mask(2, 3), root=True, quota=2)
+    await bench.settle()
+    bench.contribute(222, 0, 17)
+    bench.contribute(222, 0, 62)
+    bench.contribute(223, 0, 3)
+    await bench.settle()
+
+    bench.expire_deadline(222, 0)
+    await bench.settle()
+    request = control(bench, 222, m.RETX_REQUEST)[-1]
+    assert request["multicast"] == 1 and request["down"] == 1 and request["rank"] == 11
+    assert request["dest"] == mask(1, 33, 49), hex(request["dest"])
+
+    # A child answers, and the next retry leaves it out
+    bench.contribute(222, 0, 33)
+    await bench.settle()
+    bench.expire_deadline(222, 0)
+    bench.expire_deadline(223, 0)
+    await bench.settle()
+    assert control(bench, 222, m.RETX_REQUEST)[-1]["dest"] == mask(1, 49)
+    root_request = control(bench, 223, m.RETX_REQUEST)[-1]
+    assert root_request["dest"] == mask(2) and root_request["rank"] == 0
+
+    # The third retry spends the budget, and a fourth retry event sends nothing
+    bench.expire_deadline(222, 0)
+    await bench.settle()
+    bench.expire_deadline(222, 0)
+    await bench.settle()
+    assert len(control(bench, 222, m.RETX_REQUEST)) == 3
+    assert bench.model_counts["retx_request"] == 4
+    assert entry_state(bench, 222, 0) == m.COLLECT
+    bench.finish(minimum_decisions=4)
+
+
+@cocotb.test()
+async def test_retry_in_upwait(dut):
+    """A retry in UPWAIT resends only once data complete is set, from the shared budget."""
+    bench = await new_bench(dut)
+    held = []
+
+    def done(send):
+        if send["kind"] == m.UP_PARTIAL and send["seq"] == 0:
+            held.append(send)
+            return None
+        return 3, {}
+
+    bench.done_policy = done
+    bench.set_retries(2)
+    bench.create(224, mask(5, 6), parent_port=44, up_rank=9, dtype=m.BF16, quota=2)
+    await bench.settle()
+
+    # One retry in COLLECT, then completion
+    bench.contribute(224, 0, 5, dtype=m.FP32)
+    await bench.settle()
+    bench.expire_deadline(224, 0)
+    await bench.settle()
+    bench.contribute(224, 0, 6, dtype=m.FP32)
+    await bench.settle()
+    assert entry_state(bench, 224, 0) == m.UPWAIT and len(held) == 1
+
+    # The partial is still in the egress, so the retry sends nothing and keeps
+    # the budget
+    bench.expire_deadline(224, 0)
+    await bench.settle()
+    assert not [s for _, s in bench.sends if s["kind"] == m.RESEND]
+    bench.done_queue.append(dict(kind=m.UP_PARTIAL, slot=held[0]["slot"], gen=held[0]["gen"],
+                                 group=224, seq=0, sent=1, poisoned=0, flags=0))
+    await bench.settle()
+    bench.expire_deadline(224, 0)
+    await bench.settle()
+    resends = [s for _, s in bench.sends if s["kind"] == m.RESEND]
+    assert len(resends) == 1 and resends[0]["dest"] == 44 and resends[0]["dtype"] == m.FP32
+    assert resends[0]["rank"] == 9 and resends[0]["multicast"] == 0
+
+    # Budget of two spent, one in each phase
+    bench.expire_deadline(224, 0)
+    await bench.settle()
+    assert len([s for _, s in bench.sends if s["kind"] == m.RESEND]) == 1
+    assert bench.model_counts["resend"] == 1 and bench.model_counts["retx_request"] == 1
+    bench.finish(minimum_decisions=2)
+
+
+@cocotb.test()
+async def test_abort_deadline(dut):
+    """The abort deadline aborts down and up, or down only at the root, with no budget."""
+    bench = await new_bench(dut)
+    bench.set_retries(0)
+    bench.create(225, mask(1, 2), parent_port=33, up_rank=4, quota=2)
+    bench.create(226, mask(1, 2), root=True, quota=2)
+    await bench.settle()
+    for gid in (225, 226):
+        bench.contribute(gid, 0, 1)
+        bench.contribute(gid, 1, 1)
+        bench.contribute(gid, 1, 2)
+    await bench.settle()
+    assert entry_state(bench, 225, 1) == m.UPWAIT
+
+    # Retry events find no budget
+    for gid in (225, 226):
+        bench.expire_deadline(gid, 0, m.TIMER_RETRY)
+    await bench.settle()
+    assert not bench.ctrl_log
+
+    for gid in (225, 226):
+        bench.expire_deadline(gid, 0, m.TIMER_ABORT)
+    bench.expire_deadline(225, 1, m.TIMER_ABORT)
+    await bench.settle()
+    for gid, seq in ((225, 0), (226, 0), (225, 1)):
+        assert entry_state(bench, gid, seq) == m.ABORTED
+    timeouts = [f for f in bench.faults if f["kind"] == m.ABORT_TIMEOUT]
+    assert len(timeouts) == 3
+    aborts = [p for _, p in bench.ctrl_log if p["opcode"] == m.ABORT]
+    assert sum(1 for p in aborts if p["down"] == 0) == 2
+    assert all(p["dest"] == 33 for p in aborts if p["down"] == 0)
+
+    # A NACK after the abort is unexpected, and a second abort event is ignored
+    unexpected = bench.model_counts["unexpected"]
+    bench.from_parent(225, 0, m.NACK, parent_port=33, nack_reason=m.NACK_NO_SLOT)
+    bench.from_parent(225, 1, m.NACK, parent_port=33, nack_reason=m.NACK_STALE)
+    await bench.settle()
+    bench.expire_deadline(225, 1, m.TIMER_ABORT)
+    await bench.settle()
+    assert bench.model_counts["unexpected"] == unexpected + 2
+    assert bench.model_counts["aborted"] == 3
+    bench.finish(minimum_decisions=6)
+
+
+@cocotb.test()
+async def test_parent_retransmit_request(dut):
+    """A parent's RETRANSMIT_REQUEST in every state, and in the wrong direction."""
+    bench = await new_bench(dut)
+    held = []
+
+    def done(send):
+        if send["kind"] == m.UP_PARTIAL and send["seq"] == 2:
+            held.append(send)
+            return None
+        return 3, {}
+
+    bench.done_policy = done
+    bench.create(227, mask(8, 9), parent_port=12, up_rank=33, quota=8)
+    await bench.settle()
+
+    # 0 RETAIN, 1 UPWAIT complete, 2 UPWAIT not complete, 3 COLLECT,
+    # 4 ABORTED, 5 IDLE
+    for seq in (0, 1, 2):
+        bench.contribute(227, seq, 8)
+        bench.contribute(227, seq, 9)
+    bench.contribute(227, 3, 8)
+    bench.contribute(227, 4, 8)
+    await bench.settle()
+    bench.from_parent(227, 0, m.RESULT, parent_port=12)
+    bench.from_parent(227, 4, m.ABORT, parent_port=12)
+    await bench.settle()
+    states = [entry_state(bench, 227, seq) for seq in range(6)]
+    assert states == [m.RETAIN, m.UPWAIT, m.UPWAIT, m.COLLECT, m.ABORTED, m.IDLE], states
+
+    for seq in (0, 1, 2, 3, 4, 5, 8, 65535):
+        bench.from_parent(227, seq, m.RETX_REQUEST, parent_port=12)
+    bench.header(0, opcode=m.RETX_REQUEST, down=0, group=227, seq=5, rank=8, elem_count=0)
+    await bench.settle()
+    resends = [s for _, s in bench.sends if s["kind"] == m.RESEND]
+    assert [s["seq"] for s in resends] == [1]
+    forwarded = control(bench, 227, m.RETX_REQUEST)
+    assert [(p["seq"], p["dest"], p["rank"]) for p in forwarded] == [(5, mask(8, 9), 33)]
+    assert bench.model_counts["unexpected"] == 7
+
+    # The resend takes no retry budget
+    assert bench.model.ops[bench.slot_of(227, 1)[0]].retries_left == m.RETRY_DEADLINES
+
+    # Released operations are stale to the parent's request as well
+    bench.expire_retention(227, 0)
+    await bench.settle()
+    bench.from_parent(227, 0, m.RETX_REQUEST, parent_port=12)
+    await bench.settle()
+    assert bench.model_counts["unexpected"] == 8
+    bench.finish(minimum_decisions=10)
+
+
+@cocotb.test()
+async def test_parent_nack_in_upwait(dut):
+    """NACK no slot and window wait for the next retry, NACK stale aborts down only."""
+    bench = await new_bench(dut)
+    bench.create(228, mask(3, 4), parent_port=7, up_rank=2, quota=4)
+    await bench.settle()
+    for seq in (0, 1, 2):
+        bench.contribute(228, seq, 3)
+        bench.contribute(228, seq, 4)
+    await bench.settle()
+
+    bench.from_parent(228, 0, m.NACK, parent_port=7, nack_reason=m.NACK_NO_SLOT)
+    bench.from_parent(228, 1, m.NACK, parent_port=7, nack_reason=m.NACK_WINDOW)
+    await bench.settle()
+    assert not [s for _, s in bench.sends if s["kind"] == m.RESEND]
+    assert bench.model_counts["unexpected"] == 0
+    bench.expire_deadline(228, 0)
+    bench.expire_deadline(228, 1)
+    await bench.settle()
+    resends = [s["seq"] for _, s in bench.sends if s["kind"] == m.RESEND]
+    assert resends == [0, 1], resends
+
+    bench.from_parent(228, 2, m.NACK, parent_port=7, nack_reason=m.NACK_STALE)
+    await bench.settle()
+    assert entry_state(bench, 228, 2) == m.ABORTED
+    assert bench.faults[-1]["kind"] == m.ABORT_RECEIVED
+    aborts = [p for p in control(bench, 228, m.ABORT)]
+    assert len(aborts) == 1 and aborts[0]["down"] == 1 and aborts[0]["dest"] == mask(3, 4)
+
+    # The deadlines of the aborted operation are now stale
+    bench.expire_deadline(228, 2)
+    bench.expire_deadline(228, 2, m.TIMER_ABORT)
+    await bench.settle()
+    assert bench.model_counts["aborted"] == 1 and len(control(bench, 228, m.ABORT)) == 1
+    bench.finish(minimum_decisions=9)
+
+
+@cocotb.test()
+async def test_deadline_after_the_operation(dut):
+    """Retry and abort events after completion, abort, destroy and release are ignored."""
+    bench = await new_bench(dut)
+    bench.create(229, mask(1, 2), parent_port=5, quota=6)
+    await bench.settle()
+
+    # 0 completes into RETAIN, 1 is aborted by a child, 2 stays open
+    bench.contribute(229, 0, 1)
+    bench.contribute(229, 0, 2)
+    bench.contribute(229, 1, 1)
+    bench.contribute(229, 2, 2)
+    await bench.settle()
+    bench.from_parent(229, 0, m.RESULT, parent_port=5)
+    bench.contribute(229, 1, 2, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    quiet = (len(bench.ctrl_log), len(bench.sends), len(bench.faults))
+    for seq in (0, 1):
+        bench.expire_deadline(229, seq)
+        bench.expire_deadline(229, seq, m.TIMER_ABORT)
+    await bench.settle()
+    assert (len(bench.ctrl_log), len(bench.sends), len(bench.faults)) == quiet
+
+    # A destroyed group keeps its open operation under its deadlines
+    bench.destroy(229)
+    await bench.settle()
+    bench.expire_deadline(229, 2)
+    await bench.settle()
+    assert control(bench, 229, m.RETX_REQUEST)[-1]["dest"] == mask(1)
+    bench.expire_deadline(229, 2, m.TIMER_ABORT)
+    await bench.settle()
+    assert bench.faults[-1]["kind"] == m.ABORT_TIMEOUT
+
+    # Released slots were disarmed, and events for them are ignored
+    bench.expire_retention(229, 0)
+    bench.expire_group(229)
+    await bench.settle()
+    assert not bench.disarm_pending and len(bench.returns) == 3
+    quiet = (len(bench.ctrl_log), len(bench.sends), len(bench.faults))
+    for seq in (0, 1, 2):
+        bench.expire_deadline(229, seq)
+        bench.expire_deadline(229, seq, m.TIMER_ABORT)
+    await bench.settle()
+    assert (len(bench.ctrl_log), len(bench.sends), len(bench.faults)) == quiet
+    bench.finish(minimum_decisions=6)
+
+
+@cocotb.test()
+async def test_deadline_meets_free(dut):
+    """A deadline that fires while its slot is freed or reallocated sends nothing."""
+    bench = await new_bench(dut)
+    bench.create(230, mask(1, 2), parent_port=5, quota=0)
+    await bench.settle()
+
+    # The parent's ABORT and the retry event one or two cycles apart
+    for seq, gap in ((0, 0), (1, 1), (2, 2)):
+        bench.contribute(230, seq, 1)
+        await bench.settle()
+        bench.from_parent(230, seq, m.ABORT, parent_port=5)
+        await bench.until(lambda: not bench.hdr_queue[0])
+        await bench.cycles(gap)
+        bench.expire_deadline(230, seq)
+        bench.expire_deadline(230, seq, m.TIMER_ABORT)
+        await bench.settle()
+    assert not control(bench, 230, m.RETX_REQUEST)
+    assert bench.model_counts["aborted"] == 3
+
+    # Back-to-back retries share the budget through the bypass
+    bench.contribute(230, 3, 2)
+    await bench.settle()
+    for _ in range(4):
+        bench.expire_deadline(230, 3)
+    await bench.settle()
+    assert len(control(bench, 230, m.RETX_REQUEST)) == 3
+
+    # An event that carries the generation of the slot's last operation
+    slot, gen = bench.slot_of(230, 3)
+    for kind in (m.TIMER_RETRY, m.TIMER_ABORT):
+        bench.timer(kind, 230, 3, slot, (gen - 1) % m.GEN_MODULO)
+        bench.timer(kind, 230, 3, (slot + 1) % m.SLOTS, gen)
+    await bench.settle()
+    assert len(control(bench, 230, m.RETX_REQUEST)) == 3
+    assert entry_state(bench, 230, 3) == m.COLLECT
+
+    # A retry right behind the completing contribution finds UPWAIT without
+    # data complete
+    bench.contribute(230, 3, 1)
+    await bench.until(lambda: not bench.hdr_queue[0])
+    bench.expire_deadline(230, 3)
+    await bench.settle()
+    assert not [s for _, s in bench.sends if s["kind"] == m.RESEND]
+    bench.finish(minimum_decisions=8)
