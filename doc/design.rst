@@ -274,6 +274,55 @@ the P5 loop gains no logic from it. The candidates never hold a slot that has
 an owner or waits in the return queue, which an assertion in inr_slot checks
 at every allocation and for every valid candidate.
 
+everything that the events in flight may emit. A retry event needs one entry
+beyond the abort reserve and an abort event needs two.
+
+Retries and aborts
+------------------
+
+The contribution that allocates a slot also arms the slot's deadline in the
+same event. The slot then carries a retry chain, or, when RETRIES is 0, the
+abort deadline alone. The track entry holds a retry budget of two bits,
+loaded at the allocation with RETRIES limited to 3, because no operation has
+more than three retry deadlines. A completion at the root and a RESULT from
+the parent arm the retention deadline, which replaces the chain. An
+allocation that also opens an entry past an IDLE base therefore arms the
+group deadline through a check event, as a root completion does.
+
+A retry or abort event acts only if the window entry of its group and
+sequence still holds its slot in COLLECT or UPWAIT and the track entry has
+its generation. It is otherwise ignored, which covers events of slots that
+were freed or reallocated since. The actions are listed in the following
+table.
+
+========  ==================================  =============================================
+Event     State                               Action
+========  ==================================  =============================================
+Retry     COLLECT, budget left                One RETRANSMIT_REQUEST, multicast to the
+                                              children mask less the arrival bitmap. The
+                                              budget drops by one
+Retry     UPWAIT, data complete, budget left  Upward resend (SEND_RESEND) read back from the
+                                              slot. The budget drops by one
+Retry     UPWAIT, not data complete           Nothing, and the budget is kept
+Retry     No budget left                      Nothing
+Abort     COLLECT or UPWAIT                   ABORT down, and up unless root, fault
+                                              ABORT_TIMEOUT, slot freed, ABORTED
+========  ==================================  =============================================
+
+A RETRANSMIT_REQUEST from the parent and a NACK for no slot or window do not
+touch the budget. The parent's request resends at once when data complete is
+set, and the NACK leaves the resend to the next retry deadline.
+
+An abort frees the slot, and the slot's release event disarms its deadline.
+Retry events that arrive between the abort and the release find the entry
+ABORTED and are ignored. A destroy leaves open operations armed, because they
+must still finish or abort within the retry bound before the closed period
+can start.
+
+The new work shares the slot and generation compare of the retention event,
+so the only addition to the P5 loop is the decrement of the budget. The
+request's bitmap and the resend fields feed only the write-back registers.
+
 Slot return
 -----------
 
@@ -356,6 +405,19 @@ record and a pop in the same cycle both take effect. ``o_irq`` is registered
 and is high from the cycle after the queue holds a record with IRQ_ENABLE set
 until the cycle after the last record is popped or the enable is cleared.
 
+A slot holds one deadline at a time, so an operation's retry and abort
+deadlines form one chain. The re-arm RAM stores a two-bit round with each
+re-armed deadline. Rounds 0 to 2 fire as retry events and re-arm at the
+previous deadline plus TIMEOUT. Round 3 fires as an abort event and disarms
+the slot, so the abort falls four timeouts after the arm when TIMEOUT is
+unchanged. An abort armed directly (RETRIES = 0) uses a delay of four times
+TIMEOUT.
+
+A due entry that cannot fire because the event register is still held makes
+the wheel rewind to that entry and read it again. The wheel therefore waits
+while the event pipeline takes no timer events, and no deadline is passed
+over. The assertion a_due_held checks the rewind.
+
 Memories
 ========
 
@@ -365,7 +427,14 @@ Smaller arrays are flop arrays with a registered read. The macros are listed
 in the following table. The wrapper takes the kind that gives the smallest
 total footprint for its size.
 
-====================  ====  ====  =========
+====================  ====  ====  ================
+Macro                 Rows  Bits  Footprint (µm)
+====================  ====  ====  ================
+fakeregfile_128x64    128   64    8.36 x 33.60
+fakeregfile_64x64     64    64    8.36 x 28.00
+fakeregfile_32x46     32    46    6.08 x 16.80
+====================  ====  ====  ================
+
 Every macro has a read port (``rclk``, ``ren_in``, ``raddr_in``,
 ``rdata_out``) and a write port with a bit mask (``wclk``, ``wen_in``,
 ``waddr_in``, ``wdata_in``, ``wmask_in``). Both clocks are tied to the core
@@ -405,7 +474,7 @@ Slot return table           1      512 x 77        128x64      4 x 2
 Owner table                 1      512 x 26        128x64      4 x 1
 Pending sends               1      512 x 133       128x64      4 x 3
 Slot deadlines              1      512 x 65        128x64      4 x 2
-Re-armed deadlines          1      512 x 32        128x64      4 x 1
+Re-armed deadlines          1      512 x 34        128x64      4 x 1
 Group deadlines             1      1,024 x 51      128x64      8 x 1
 ==========================  =====  ==============  ==========  ========
 
