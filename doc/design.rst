@@ -191,9 +191,7 @@ At a node that is not the root every word is already final from the upward
 partial when the parent's RESULT arrives. The store therefore also sets a
 stored bit, and a result multicast takes a read-back only from a word that is
 final and stored, reading the word again otherwise. The read-back response
-has no field for the bit, so a stored word answers with the saturated flag
-alone, a code that no merge produces (the ALU asserts that merges never raise
-saturated).
+carries the bit in a field of its own (``stored``).
 
 ALU
 ===

@@ -488,8 +488,9 @@ module inr_bank
           tag: alu_in.tag,
           beat: alu_in.beat,
           final_beat: alu_in.meta.final_beat,
+          stored: alu_in.meta.stored,
           poison: alu_in.meta.poison || alu_in.err_double,
-          flags: alu_in.meta.stored ? STORED_FLAGS : alu_in.meta.flags,
+          flags: alu_in.meta.flags,
           data: acc_r
       };
 

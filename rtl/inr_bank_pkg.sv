@@ -65,10 +65,6 @@ package inr_bank_pkg;
       count: '0
   };
 
-  // A read-back of a stored word answers with only the saturated flag set,
-  // which no merge raises. The response has no field of its own for it.
-  localparam flags_t STORED_FLAGS = '{saturated: 1'b1, default: 1'b0};
-
   // ============================================================================
   // Pipeline ages, counted in cycles from the issue stage
   // ============================================================================

@@ -102,15 +102,6 @@ package inr_egress_pkg;
   endfunction
 
   // ============================================================================
-  // Read-back of stored words
-  // ============================================================================
-
-  // The bank answers a read-back of a word written by a RESULT store with
-  // only the saturated flag set, which no merge raises, because the response
-  // has no field of its own for it.
-  localparam flags_t STORED_FLAGS = '{saturated: 1'b1, default: 1'b0};
-
-  // ============================================================================
   // Header CRC
   // ============================================================================
 

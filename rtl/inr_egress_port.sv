@@ -111,9 +111,9 @@ module inr_egress_port
   // At a node that is not the root every word is already final from the
   // upward partial, so a result multicast takes only words that its RESULT
   // has stored. Anything else is read again.
-  assign rsp_stored = rsp.flags == STORED_FLAGS;
+  assign rsp_stored = rsp.stored;
   assign rsp_final = rsp.final_beat && (rsp_stored || ctx_req[rsp_sel].kind != SEND_RESULT_MCAST);
-  assign rsp_flags = rsp_stored ? '0 : rsp.flags;
+  assign rsp_flags = rsp.flags;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_evt_fields
     assign evt_beat[bank]    = i_evt[bank].beat;

@@ -220,6 +220,7 @@ package inr_pkg;
     send_ctx_t tag;
     beat_idx_t beat;
     logic      final_beat;
+    logic      stored;
     logic      poison;
     flags_t    flags;
     lanes_t    data;

@@ -23,9 +23,6 @@ FLAG_OVERFLOW = 4
 FLAG_INEXACT = 2
 FLAG_SATURATED = 1
 
-# Read-back flags of a stored word, or of one whose metadata was lost
-STORED_FLAGS = FLAG_SATURATED
-
 QUIET_NAN = 0x7FC0_0000
 
 # Packed layouts, most significant field first
@@ -35,7 +32,8 @@ BEAT_META = [
 ]
 FINAL_EVT = [("slot", 9), ("gen", 4), ("beat", 5), ("poison", 1), ("flags", 4), ("data", 1024)]
 RDREQ = [("slot", 9), ("beat", 5), ("tag", 3)]
-RDRSP = [("tag", 3), ("beat", 5), ("final", 1), ("poison", 1), ("flags", 4), ("data", 1024)]
+RDRSP = [("tag", 3), ("beat", 5), ("final", 1), ("stored", 1), ("poison", 1), ("flags", 4),
+         ("data", 1024)]
 SLOT_FREE = [("slot", 9), ("gen", 4)]
 SLOT_EVT = [("kind", 2), ("slot", 9), ("gen", 4)]
 SLOT_EVT_POISON = 0
@@ -200,8 +198,6 @@ class WordState:
         return WordState(list(self.data), self.count, self.poison, self.final, self.flags,
                          self.stored)
 
-    def rsp_flags(self):
-        return STORED_FLAGS if self.stored else self.flags
 
 
 @dataclass

@@ -337,7 +337,8 @@ class BankEnv:
             poison = state.poison | added
             if rsp["final"] != state.final or rsp["poison"] != poison:
                 continue
-            if poison or (rsp["flags"] == state.rsp_flags() and data == state.data):
+            if poison or (rsp["stored"] == state.stored and rsp["flags"] == state.flags
+                          and data == state.data):
                 break
         else:
             self.fail(

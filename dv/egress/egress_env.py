@@ -93,8 +93,7 @@ class EgressBench:
     def new_image(self, slot, gen, flag_rate=0.0, poison_beats=(), final=False, partial=False):
         rng = self.rng
         words = [[rng.getrandbits(32) for _ in range(m.LANES)] for _ in range(m.BEATS_PER_SLOT)]
-        # Merges never raise the saturated flag, which marks stored words
-        flags = [rng.getrandbits(3) << 1 if rng.random() < flag_rate else 0
+        flags = [rng.getrandbits(4) if rng.random() < flag_rate else 0
                  for _ in range(m.BEATS_PER_SLOT)]
         poison = [int(beat in poison_beats) for beat in range(m.BEATS_PER_SLOT)]
         image = m.SlotImage(gen, words, flags, poison)
@@ -470,8 +469,8 @@ class EgressBench:
         if final_cycle is not None and final_cycle < self.now:
             stored = image.partial is not None
             response = {
-                "tag": request["tag"], "beat": beat, "final": 1, "poison": image.poison[beat],
-                "flags": m.STORED_FLAGS if stored else image.flags[beat],
+                "tag": request["tag"], "beat": beat, "final": 1, "stored": int(stored),
+                "poison": image.poison[beat], "flags": image.flags[beat],
                 "data": m.lanes_to_int(image.words[beat]),
             }
         elif image and image.partial is not None:
@@ -479,7 +478,7 @@ class EgressBench:
             self.stats["reads_partial"] += 1
             response = {
                 "tag": request["tag"], "beat": beat, "final": 1, "poison": 0,
-                "flags": self.rng.getrandbits(3) << 1,
+                "flags": self.rng.getrandbits(4),
                 "data": m.lanes_to_int(image.partial[beat]),
             }
         else:

@@ -48,9 +48,6 @@ KIND_NAMES = {
 TUSER_MCAST_BIT = 64
 TUSER_DISCARD_BIT = 65
 
-# Read-back flags of a word written by a RESULT store (saturated alone)
-STORED_FLAGS = 0x1
-
 
 # ==============================================================================
 # CRC-32C
@@ -88,7 +85,8 @@ DONE_FIELDS = [
 FINAL_FIELDS = [("slot", 9), ("gen", 4), ("beat", 5), ("poison", 1), ("flags", 4), ("data", 1024)]
 RDREQ_FIELDS = [("slot", 9), ("beat", 5), ("tag", 3)]
 RDRSP_FIELDS = [
-    ("tag", 3), ("beat", 5), ("final", 1), ("poison", 1), ("flags", 4), ("data", 1024),
+    ("tag", 3), ("beat", 5), ("final", 1), ("stored", 1), ("poison", 1), ("flags", 4),
+    ("data", 1024),
 ]
 
 
