@@ -69,6 +69,20 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)
 
 # ------------------------------------------------------------------------------
+# Synthesis and layout with the OpenROAD flow (outside CI)
+# ------------------------------------------------------------------------------
+
+.PHONY: synth pnr
+
+UNIT ?= inr_top
+
+synth:
+	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) synth
+
+pnr:
+	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) layout
+
+# ------------------------------------------------------------------------------
 # Murphi models (outside CI)
 # ------------------------------------------------------------------------------
 

@@ -23,6 +23,20 @@ export VERILOG_TOP_PARAMS = NUM_LANES 4
 endif
 
 # ==============================================================================
+# Units kept as modules in the full design
+# ==============================================================================
+
+# The front end names every instance's module after its path, and these
+# names let the slack report count cells by unit
+ifeq ($(DESIGN_NAME),inr_top)
+export SYNTH_KEEP_MODULES = \
+  $(foreach index,0 1 2 3,inr_ingress$$inr_top.g_ingress[$(index)].u_ingress) \
+  $(foreach index,0 1 2 3,inr_bank$$inr_top.g_bank[$(index)].u_bank) \
+  $(foreach index,0 1 2 3,inr_alu$$inr_top.g_bank[$(index)].u_alu) \
+  $(foreach unit,xbar ctx slot track egress retx fault csr,inr_$(unit)$$inr_top.u_$(unit))
+endif
+
+# ==============================================================================
 # Synthesis
 # ==============================================================================
 

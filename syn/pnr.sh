@@ -36,7 +36,12 @@ flow() {
 check() {
   SLACK_STAGE=$1 flow run RUN_SCRIPT="$syn_dir/slack.tcl" \
     RUN_LOG_NAME_STEM="slack_$1"
-  grep -q "^$1 result: pass" "$(find "$work/logs" -name "slack_$1.log")"
+  log=$(find "$work/logs" -name "slack_$1.log")
+  if [ "$1" = synth ]; then
+    grep -q "^cells total" "$log"
+    echo "slack report $log"
+  fi
+  grep -q "^$1 result: pass" "$log"
 }
 
 mkdir -p "$work"

@@ -1,5 +1,5 @@
 # ==============================================================================
-# slack.tcl : slack per corner, open nets and router DRC
+# slack.tcl : slack, cells by unit, open nets and router DRC
 # ==============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -9,12 +9,14 @@ if { $routed } {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
+  set corners $::env(CORNERS)
 } else {
   load_design 1_synth.odb 1_synth.sdc
 
   # The reset net is buffered only at placement, so before then its delay
   # is meaningless and the synthesized netlist is timed on data paths alone.
   set_false_path -from [get_ports i_rst_n]
+  set corners WC
 }
 
 set failures {}
@@ -23,7 +25,7 @@ set failures {}
 # Worst paths
 # ==============================================================================
 
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   foreach delay {max min} {
     puts "\n=== worst $delay paths at $corner"
     report_checks -scenes $corner -path_delay $delay -group_path_count 3 \
@@ -32,11 +34,68 @@ foreach corner $::env(CORNERS) {
 }
 
 # ==============================================================================
+# Cells by unit and worst endpoints before placement
+# ==============================================================================
+
+if { !$routed } {
+  # Units are kept as modules in synthesis, so the first level of an
+  # instance name tells its unit
+  set cells [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    set unit $::env(DESIGN_NAME)
+    if { [regexp {^\\?(?:g_\w+\\?\[\d+\\?\]\.)?u_(\w+)/} [$inst getName] -> name] } {
+      set unit inr_$name
+    }
+    dict incr cells $unit
+  }
+  if { [dict size $cells] == 0 } {
+    lappend failures "no cells"
+  }
+
+  puts "\n=== cells by unit"
+  set total 0
+  foreach unit [lsort [dict keys $cells]] {
+    puts [format "cells %-12s %9d" $unit [dict get $cells $unit]]
+    incr total [dict get $cells $unit]
+  }
+  puts [format "cells %-12s %9d" total $total]
+
+  # One line per pair of register groups, with bit indices folded
+  puts "\n=== worst paths at WC by register group"
+  puts [format "%8s  %6s  %-64s  %s" slack levels startpoint endpoint]
+  set path_ends [find_timing_paths -scenes WC -path_delay max -group_path_count 20000 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $path_ends] == 0 } {
+    lappend failures "no timed paths"
+  }
+  set shown [dict create]
+  foreach path_end $path_ends {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    set group [regsub -all {\[\d+\]} "$start $end" {[*]}]
+    if { [dict exists $shown $group] || [dict size $shown] >= 30 } {
+      continue
+    }
+    dict set shown $group 1
+
+    set points [get_property $path_end points]
+    set levels [expr {[get_property [get_property [lindex $points 0] pin] is_port] ? 0 : -1}]
+    foreach point $points {
+      set pin [get_property $point pin]
+      if { [get_property $pin direction] eq "output" && ![get_property $pin is_port] } {
+        incr levels
+      }
+    }
+    puts [format "%8.1f  %6d  %-64s  %s" [get_property $path_end slack] $levels $start $end]
+  }
+}
+
+# ==============================================================================
 # Slack
 # ==============================================================================
 
 puts ""
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   set scene [sta::find_scene $corner]
   set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
   set hold  [expr {[sta::worst_slack_scene $scene min] * 1e12}]
