@@ -30,6 +30,20 @@ export ADDITIONAL_LEFS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/
 export ADDITIONAL_LIBS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(macro).lib)
 
 # ==============================================================================
+# Units kept as modules in the full design
+# ==============================================================================
+
+# The front end names every instance's module after its path, and these
+# names let the slack report count cells by unit
+ifeq ($(DESIGN_NAME),inr_top)
+export SYNTH_KEEP_MODULES = \
+  $(foreach index,0 1 2 3,inr_ingress$$inr_top.g_ingress[$(index)].u_ingress) \
+  $(foreach index,0 1 2 3,inr_bank$$inr_top.g_bank[$(index)].u_bank) \
+  $(foreach index,0 1 2 3,inr_alu$$inr_top.g_bank[$(index)].u_alu) \
+  $(foreach unit,xbar ctx slot track egress retx fault csr,inr_$(unit)$$inr_top.u_$(unit))
+endif
+
+# ==============================================================================
 # Synthesis
 # ==============================================================================
 
