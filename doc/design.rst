@@ -267,8 +267,8 @@ P5     The first remaining candidate, if that event       Event in P6
        allocated
 =====  =================================================  ====================
 
-Each step is a one-place shift selected by a registered allocation flag, so
-the P5 loop gains no logic from it. The candidates never hold a slot that has
+Each step is a one-place shift selected by an allocation flag that is
+registered ahead of the stage, so no search enters the P5 loop. The candidates never hold a slot that has
 an owner or waits in the return queue, which an assertion in inr_slot checks
 at every allocation and for every valid candidate.
 
@@ -295,11 +295,14 @@ Slot events
 -----------
 
 Truncation events wait in a two-entry queue at their ingress and are taken by
-handshake. Poison events from the banks have no handshake. Each one sets the
-pending bit of its slot in a 512-bit flop array and stores its generation
-beside it, so no event is lost however many arrive. Events of one slot merge
-into one bit and the newest generation is kept, because the pipeline ignores
-an event of an older generation.
+handshake. Poison events from the banks have no handshake. They are
+registered, and an event that carries its slot's current generation sets the
+slot's pending bit in a 512-bit flop array. The current generation of every
+slot is kept in flops beside it and moves on at each free. Events of one slot
+merge into one bit. An event of any other generation is dropped, and a free
+clears the slot's bit, because the pipeline ignores an event whose slot has
+been freed or reallocated. No event that the pipeline would act on is lost,
+however many arrive at once.
 
 The pending bits are drained in two steps. A round robin over the sixteen
 32-bit words picks a word that holds a pending bit, and in the next cycle the
