@@ -376,12 +376,19 @@ async def test_create_base_wrap(dut):
             bench.contribute(3, seq % 65536, 1)
         await bench.settle()
 
-        # The window base set on creation is kept exactly, for a few bases
-        for gid, base in ((4, 65535), (5, 0x8000), (6, 7)):
-            await create_with_base(bench, gid, base, mask(9))
-            for distance, port in ((0, 0), (7, 1), (8, 2), (65535, 3)):
-                bench.contribute(gid, (base + distance) % 65536, 9, port=port)
-            await bench.settle()
-        bench.finish(minimum_decisions=40)
+        # Each header distance in turn comes one cycle behind the create, so
+        # the window test against a base that is not yet written is covered
+        distances = (0, 7, 8, 65535)
+        gid = 4
+        for base in (65535, 0x8000, 7):
+            for first in distances:
+                await create_with_base(bench, gid, base, mask(9))
+                bench.contribute(gid, (base + first) % 65536, 9, port=0)
+                await bench.settle()
+                for port, distance in enumerate(distances):
+                    bench.contribute(gid, (base + distance) % 65536, 9, port=port)
+                await bench.settle()
+                gid += 1
+        bench.finish(minimum_decisions=80)
     finally:
         f.CMD = layout
