@@ -332,7 +332,9 @@ period.
 The data-complete bit is cleared when the entry enters UPWAIT or RETAIN. It is
 set when the egress reports that the send that ends the phase has finished:
 the upward partial in UPWAIT, the root multicast, or the multicast of a
-stored RESULT. Replays and upward resends are sent only once it is set.
+stored RESULT. A send has finished when its egress port has transferred its
+last beat (TLAST with TREADY), so the bit stays clear while that beat waits
+for TREADY. Replays and upward resends are sent only once it is set.
 
 Packet handling
 ---------------
@@ -598,10 +600,10 @@ Index  Name                Counts
 16     DUPLICATES          Duplicates dropped
 17     CTRL_DROPPED        Control packets dropped because the control queue was full
 18     UNEXPECTED          Packets dropped because their state does not expect them
-19     REPLAYS             Replays sent
+19     REPLAYS             Replays sent, not counting those dropped
 20     ABORTS              Operations aborted
 21     RETX_REQUESTS       Retransmit requests sent
-22     RESENDS             Upward resends sent
+22     RESENDS             Upward resends sent, not counting those dropped
 23     SEND_DROPPED        Replays or resends dropped for want of a send context
 24     DISCARDS            Packets sent with the discard flag
 =====  ==================  ============================================================
