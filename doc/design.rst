@@ -264,10 +264,83 @@ Eight send contexts serve the four egress ports, two per port. A send request
 takes a free context at once or waits in a pending-send queue of 512 entries.
 Final-beat events from the banks are matched on slot and generation against
 the bound contexts. An upward partial or a result multicast sends its header
-at once and each beat as its final event arrives, with a small reorder buffer
+at once and each beat as its final event arrives, with an eight-beat window
 per port, and reads back the beats that it missed. A root multicast waits
 until every beat is final and then reads the result back. Send-done reports
 go to the event pipeline through a 16-entry queue.
+
+Packing
+-------
+
+An output beat holds four quarters of 32 bytes, and the header fills the first
+quarter of a packet. A slot beat fills four quarters in FP32 and INT32, two in
+BF16 and FP16 and one in E4M3 and E5M2. Each slot beat is placed after the
+quarters held from the one before, and an output beat is pushed when its four
+quarters are full or the packet ends. When the last slot beat runs past its
+output beat, the port issues one more beat for the held quarters. A port
+issues one slot beat per cycle in every type, so a 16-bit packet pushes an
+output beat every second cycle and an 8-bit packet every fourth.
+
+Downward packets of the narrow types pass through a two-stage
+``inr_alu_narrow`` between beat select and packing. Upward packets and the
+wide types bypass it, so the header of an upward partial still leaves five
+cycles after its request. A packet or control beat that follows narrow beats
+waits until they have left the narrowing stages, because the shorter path
+would overtake them. Credits count the output beats that the beats in flight
+will push, so the four-entry output queue sustains one slot beat per cycle.
+
+Header flags
+------------
+
+The header flags of each downward packet are listed in the following table.
+
+=================  ============  ==============================================
+Packet             Payload       Header flags
+=================  ============  ==============================================
+Root multicast     Group type    Final-beat flags and narrowing flags, ORed
+Result multicast   Group type    The RESULT's flags
+Replay             Group type    The flags of the request
+=================  ============  ==============================================
+
+The header of a root multicast leaves with its first output beat, so the
+narrowing flags are gathered while it waits for its beats. Final-beat events
+and probe responses of a waiting root multicast in a narrow type are narrowed
+by one of eight flag units (``inr_egress_flags``, one per bank for events and
+one per bank for responses), with the lanes past the element count zeroed.
+Their flags reach the context two cycles later, and the context is not
+eligible while flags for it are in flight. The send-done of a root multicast
+carries the same flags, so a later replay repeats them. A RESULT received in
+a narrow type is widened exactly at the ingress, so narrowing it again gives
+back its bits and raises no flag.
+
+Early events
+------------
+
+A final-beat event that matches neither a bound context nor the send being
+bound is recorded in a per-slot flag with its generation. A send bound later
+to that slot and generation reads every beat, as a send bound from the
+pending queue does, so the beat of the early event is not lost. An old entry
+that matches by chance only costs the reads.
+
+Flop storage
+------------
+
+The arrays of the egress that are kept in flops are listed in the following
+table. Each is declared as a packed vector, because the layout flow maps
+unpacked arrays over 4,096 bits to memory macros.
+
+==========================  =====  ============  ============================================
+Array                       Count  Size (bits)   Reason
+==========================  =====  ============  ============================================
+Beat window                 4      8 x 1,024     Written by four banks and a response in one
+                                                 cycle. Eight beats cover the read-back
+                                                 round trip at one beat per cycle
+Output queue                4      4 x 1,219     Room for the beats of S1, both narrowing
+                                                 stages and one leaving
+Final-beat events           1      4 x 1,047     One registered event per bank
+Probe responses             1      4 x 1,024     Registered responses for the flag units
+Early-event flags           1      512 x 5       One entry per slot, written by four banks
+==========================  =====  ============  ============================================
 
 Timers
 ======

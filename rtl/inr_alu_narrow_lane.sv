@@ -74,7 +74,6 @@ module inr_alu_narrow_lane
   dtype_e dtype_r1;
   logic narrowing_r1;
   logic nan_r1;
-  logic signalling_r1;
   logic infinite_r1;
   logic [FIELD_W-2:0] magnitude_r1;
   logic guard_r1;
@@ -106,7 +105,6 @@ module inr_alu_narrow_lane
     dtype_r1      <= i_dtype;
     narrowing_r1  <= i_dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
     nan_r1        <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] != '0;
-    signalling_r1 <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] != '0 && !i_data[FRAC_W-1];
     infinite_r1   <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] == '0;
     magnitude_r1  <= magnitude;
     guard_r1      <= align_field[ALIGN_W-SIG_W-1];
@@ -161,7 +159,7 @@ module inr_alu_narrow_lane
   always_comb begin
     o_flags = '0;
     if (narrowing_r1) begin
-      o_flags.invalid   = signalling_r1;
+      o_flags.invalid   = nan_r1;
       o_flags.overflow  = beyond && !format_r1.saturates;
       o_flags.inexact   = beyond || (!nan_r1 && !infinite_r1 && (guard_r1 || sticky_r1));
       o_flags.saturated = saturate;

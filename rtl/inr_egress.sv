@@ -59,6 +59,12 @@ module inr_egress
   logic       [  SEND_CONTEXTS-1:0] ctx_busy;
   slot_t      [  SEND_CONTEXTS-1:0] ctx_slot;
   gen_t       [  SEND_CONTEXTS-1:0] ctx_gen;
+  dtype_e     [  SEND_CONTEXTS-1:0] ctx_dtype;
+  elem_count_t [ SEND_CONTEXTS-1:0] ctx_count;
+  logic       [  SEND_CONTEXTS-1:0] ctx_want;
+  logic       [  SEND_CONTEXTS-1:0] late_valid;
+  flags_t     [  SEND_CONTEXTS-1:0] late_flags;
+  logic       [  SEND_CONTEXTS-1:0] late_busy;
   logic       [  SEND_CONTEXTS-1:0] ctx_done_req;
   send_done_t [  SEND_CONTEXTS-1:0] ctx_done;
   logic       [  SEND_CONTEXTS-1:0] ctx_done_ack;
@@ -132,6 +138,9 @@ module inr_egress
   flags_t                      send_flags;
   logic   [BEATS_PER_SLOT-1:0] bind_known;
   flags_t                      bind_flags;
+  logic   [         BANKS-1:0] head_hit;
+  logic   [         BANKS-1:0] send_hit;
+  logic   [         BANKS-1:0] bind_hit;
 
   always_comb begin
     head_known = '0;
@@ -139,15 +148,17 @@ module inr_egress
     send_known = '0;
     send_flags = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (i_final_valid[bank] && i_final[bank].slot == head.slot &&
+      head_hit[bank] = i_final_valid[bank] && i_final[bank].slot == head.slot &&
           i_final[bank].gen == head.gen &&
-          ELEM_COUNT_W'({i_final[bank].beat, LANE_IDX_W'(0)}) < head.elem_count) begin
+          ELEM_COUNT_W'({i_final[bank].beat, LANE_IDX_W'(0)}) < head.elem_count;
+      send_hit[bank] = i_final_valid[bank] && i_final[bank].slot == i_send.slot &&
+          i_final[bank].gen == i_send.gen &&
+          ELEM_COUNT_W'({i_final[bank].beat, LANE_IDX_W'(0)}) < i_send.elem_count;
+      if (head_hit[bank]) begin
         head_known[i_final[bank].beat] = 1'b1;
         head_flags = head_flags | i_final[bank].flags;
       end
-      if (i_final_valid[bank] && i_final[bank].slot == i_send.slot &&
-          i_final[bank].gen == i_send.gen &&
-          ELEM_COUNT_W'({i_final[bank].beat, LANE_IDX_W'(0)}) < i_send.elem_count) begin
+      if (send_hit[bank]) begin
         send_known[i_final[bank].beat] = 1'b1;
         send_flags = send_flags | i_final[bank].flags;
       end
@@ -156,6 +167,7 @@ module inr_egress
 
   assign bind_known = head_bind ? head_known : send_known;
   assign bind_flags = head_bind ? head_flags : send_flags;
+  assign bind_hit   = head_bind ? head_hit : send_bind ? send_hit : '0;
 
   inr_egress_pending #(
       .DEPTH(PENDING_DEPTH)
@@ -226,7 +238,177 @@ module inr_egress
       evt_match_r <= evt_match;
     end
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (|evt_match[bank]) evt_r[bank] <= i_final[bank];
+      if (|evt_match[bank] || bind_hit[bank]) evt_r[bank] <= i_final[bank];
+    end
+  end
+
+  // ============================================================================
+  // Early events
+  // ============================================================================
+
+  // A final-beat event that matches no context and no bind is remembered per
+  // slot. A send bound to that slot and generation later reads every beat, as
+  // one bound from the pending queue does, so the event's beat is not lost.
+  // An older entry that matches by chance only costs the reads.
+  logic  [SLOTS-1:0] orphan_valid_r;
+  gen_t  [SLOTS-1:0] orphan_gen_r;
+  logic  [BANKS-1:0] orphan;
+  logic              send_orphan;
+  logic              bind_late;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_orphan
+    assign orphan[bank] = i_final_valid[bank] && !(|evt_match[bank]) && !bind_hit[bank];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      orphan_valid_r <= '0;
+    end else begin
+      if (head_bind || send_bind) orphan_valid_r[bind_req.slot] <= 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (orphan[bank]) orphan_valid_r[i_final[bank].slot] <= 1'b1;
+      end
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (orphan[bank]) orphan_gen_r[i_final[bank].slot] <= i_final[bank].gen;
+    end
+  end
+
+  assign send_orphan = orphan_valid_r[i_send.slot] && orphan_gen_r[i_send.slot] == i_send.gen;
+  assign bind_late = head_bind || send_orphan;
+
+  // ============================================================================
+  // Narrowing flags
+  // ============================================================================
+
+  // A root multicast in a narrow type sends its header first, so the flags of
+  // narrowing its result are gathered from the final-beat events and probe
+  // responses while it waits, two cycles after each.
+  logic   [BANKS-1:0]                    nf_evt_valid;
+  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] nf_evt_match;
+  dtype_e [BANKS-1:0]                    nf_evt_dtype;
+  logic   [BANKS-1:0][        LANES-1:0] nf_evt_lanes;
+  logic   [BANKS-1:0]                    nf_evt_valid_r;
+  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] nf_evt_match_r;
+  dtype_e [BANKS-1:0]                    nf_evt_dtype_r;
+  logic   [BANKS-1:0][        LANES-1:0] nf_evt_lanes_r;
+  logic   [BANKS-1:0]                    nf_rsp_valid;
+  dtype_e [BANKS-1:0]                    nf_rsp_dtype;
+  logic   [BANKS-1:0][        LANES-1:0] nf_rsp_lanes;
+  logic   [BANKS-1:0]                    nf_rsp_valid_r;
+  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] nf_rsp_match_r;
+  dtype_e [BANKS-1:0]                    nf_rsp_dtype_r;
+  logic   [BANKS-1:0][        LANES-1:0] nf_rsp_lanes_r;
+  lanes_t [BANKS-1:0]                    nf_rsp_data_r;
+
+  // Lanes of a beat inside the element count
+  function automatic logic [LANES-1:0] lanes_in(input beat_idx_t beat, input elem_count_t count);
+    logic [LANES-1:0] lanes;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lanes[lane] = ELEM_COUNT_W'({beat, LANE_IDX_W'(lane)}) < count;
+    end
+    return lanes;
+  endfunction
+
+  // Every context that matches one event holds the same operation, so the
+  // type and count of any of them serve
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      elem_count_t count;
+      nf_evt_match[bank] = evt_match[bank] & ctx_want;
+      if (bind_hit[bank] && narrow_root(bind_req)) nf_evt_match[bank] |= bind_valid;
+      nf_evt_valid[bank] = |nf_evt_match[bank];
+      nf_evt_dtype[bank] = bind_req.dtype;
+      count              = bind_req.elem_count;
+      for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
+        if (evt_match[bank][ctx] && ctx_want[ctx]) begin
+          nf_evt_dtype[bank] = ctx_dtype[ctx];
+          count              = ctx_count[ctx];
+        end
+      end
+      nf_evt_lanes[bank] = lanes_in(i_final[bank].beat, count);
+    end
+  end
+
+  // The response tag is the context number
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      nf_rsp_valid[bank] = i_rsp_valid[bank] && i_rsp[bank].final_beat &&
+          ctx_want[i_rsp[bank].tag];
+      nf_rsp_dtype[bank] = ctx_dtype[i_rsp[bank].tag];
+      nf_rsp_lanes[bank] = lanes_in(i_rsp[bank].beat, ctx_count[i_rsp[bank].tag]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nf_evt_valid_r <= '0;
+      nf_rsp_valid_r <= '0;
+    end else begin
+      nf_evt_valid_r <= nf_evt_valid;
+      nf_rsp_valid_r <= nf_rsp_valid;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (nf_evt_valid[bank]) begin
+        nf_evt_match_r[bank] <= nf_evt_match[bank];
+        nf_evt_dtype_r[bank] <= nf_evt_dtype[bank];
+        nf_evt_lanes_r[bank] <= nf_evt_lanes[bank];
+      end
+      if (nf_rsp_valid[bank]) begin
+        nf_rsp_match_r[bank] <= SEND_CONTEXTS'(1) << i_rsp[bank].tag;
+        nf_rsp_dtype_r[bank] <= nf_rsp_dtype[bank];
+        nf_rsp_lanes_r[bank] <= nf_rsp_lanes[bank];
+        nf_rsp_data_r[bank]  <= i_rsp[bank].data;
+      end
+    end
+  end
+
+  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] nf_match;
+  flags_t [2*BANKS-1:0]                    nf_flags;
+  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] nf_busy;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_flags
+    inr_egress_flags u_evt_flags (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(nf_evt_valid_r[bank]),
+        .i_dtype(nf_evt_dtype_r[bank]),
+        .i_lanes(nf_evt_lanes_r[bank]),
+        .i_data (evt_r[bank].data),
+        .i_match(nf_evt_valid_r[bank] ? nf_evt_match_r[bank] : '0),
+        .i_bind (bind_valid),
+        .o_match(nf_match[bank]),
+        .o_flags(nf_flags[bank]),
+        .o_busy (nf_busy[bank])
+    );
+
+    inr_egress_flags u_rsp_flags (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(nf_rsp_valid_r[bank]),
+        .i_dtype(nf_rsp_dtype_r[bank]),
+        .i_lanes(nf_rsp_lanes_r[bank]),
+        .i_data (nf_rsp_data_r[bank]),
+        .i_match(nf_rsp_valid_r[bank] ? nf_rsp_match_r[bank] : '0),
+        .i_bind (bind_valid),
+        .o_match(nf_match[BANKS+bank]),
+        .o_flags(nf_flags[BANKS+bank]),
+        .o_busy (nf_busy[BANKS+bank])
+    );
+  end
+
+  always_comb begin
+    late_valid = '0;
+    late_flags = '0;
+    late_busy  = '0;
+    for (int source = 0; source < 2 * BANKS; source++) begin
+      late_busy = late_busy | nf_busy[source];
+      for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
+        if (nf_match[source][ctx]) begin
+          late_valid[ctx] = 1'b1;
+          late_flags[ctx] = late_flags[ctx] | nf_flags[source];
+        end
+      end
     end
   end
 
@@ -391,6 +573,12 @@ module inr_egress
     logic       [CTX_PER_PORT-1:0]                   busy_port;
     slot_t      [CTX_PER_PORT-1:0]                   slot_port;
     gen_t       [CTX_PER_PORT-1:0]                   gen_port;
+    dtype_e     [CTX_PER_PORT-1:0]                   dtype_port;
+    elem_count_t [CTX_PER_PORT-1:0]                  count_port;
+    logic       [CTX_PER_PORT-1:0]                   want_port;
+    logic       [CTX_PER_PORT-1:0]                   late_valid_port;
+    flags_t     [CTX_PER_PORT-1:0]                   late_flags_port;
+    logic       [CTX_PER_PORT-1:0]                   late_busy_port;
     logic       [CTX_PER_PORT-1:0]                   done_req_port;
     send_done_t [CTX_PER_PORT-1:0]                   done_port;
     logic       [CTX_PER_PORT-1:0]                   done_ack_port;
@@ -405,6 +593,12 @@ module inr_egress
       assign ctx_busy[Ctx]      = busy_port[sel];
       assign ctx_slot[Ctx]      = slot_port[sel];
       assign ctx_gen[Ctx]       = gen_port[sel];
+      assign ctx_dtype[Ctx]     = dtype_port[sel];
+      assign ctx_count[Ctx]     = count_port[sel];
+      assign ctx_want[Ctx]      = want_port[sel];
+      assign late_valid_port[sel] = late_valid[Ctx];
+      assign late_flags_port[sel] = late_flags[Ctx];
+      assign late_busy_port[sel]  = late_busy[Ctx];
       assign ctx_done_req[Ctx]  = done_req_port[sel];
       assign ctx_done[Ctx]      = done_port[sel];
       assign done_ack_port[sel] = ctx_done_ack[Ctx];
@@ -423,7 +617,7 @@ module inr_egress
         .i_rst_n     (i_rst_n),
         .i_bind_valid(bind_port),
         .i_bind_req  (bind_req),
-        .i_bind_late (head_bind),
+        .i_bind_late (bind_late),
         .i_bind_known(bind_known),
         .i_bind_flags(bind_flags),
         .i_crc_valid (crc_port),
@@ -432,6 +626,12 @@ module inr_egress
         .o_ctx_busy  (busy_port),
         .o_ctx_slot  (slot_port),
         .o_ctx_gen   (gen_port),
+        .o_ctx_dtype (dtype_port),
+        .o_ctx_count (count_port),
+        .o_ctx_want  (want_port),
+        .i_late_valid(late_valid_port),
+        .i_late_flags(late_flags_port),
+        .i_late_busy (late_busy_port),
         .i_evt_valid (evt_valid_r),
         .i_evt       (evt_r),
         .i_evt_match (match_port),

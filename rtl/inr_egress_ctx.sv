@@ -29,6 +29,11 @@ module inr_egress_ctx
     input logic                  i_rsp_final,
     input flags_t                i_rsp_flags,
 
+    // Narrowing flags of final beats, for a root multicast
+    input logic   i_late_valid,
+    input flags_t i_late_flags,
+    input logic   i_late_busy,
+
     // Reads
     input  logic      i_rd_issue,
     input  logic      i_probe_grant,
@@ -80,6 +85,9 @@ module inr_egress_ctx
   logic                            probe_step;
   logic       [  BEAT_COUNT_W-1:0] bind_beats;
   logic       [    LANE_IDX_W-1:0] bind_rem;
+  logic       [               2:0] bind_size;
+  logic       [               1:0] bind_quarter;
+  logic       [               8:0] bind_end;
 
   assign collecting = state_r == CTX_WAIT || state_r == CTX_ACTIVE;
 
@@ -87,17 +95,22 @@ module inr_egress_ctx
   // Binding
   // ============================================================================
 
-  // A packet whose last internal beat holds more than 24 elements, or
-  // exactly 32, needs one more output beat for the carried lanes.
+  // A slot beat fills 1, 2 or 4 of the 32-byte quarters of an output beat,
+  // after the header's quarter. When the last slot beat runs past its output
+  // beat, one more output beat is needed for the carried bytes.
   assign bind_rem = i_bind_req.elem_count[LANE_IDX_W-1:0];
   assign bind_beats = BEAT_COUNT_W'(i_bind_req.elem_count >> LANE_IDX_W) +
       BEAT_COUNT_W'(bind_rem != '0);
+  assign bind_size = size_log2(i_bind_req);
+  assign bind_quarter = 2'd1 + 2'((bind_beats - 1'b1) << bind_size);
+  assign bind_end = 9'({bind_quarter, 5'd0}) +
+      (9'({bind_rem == '0, bind_rem}) << bind_size);
 
   always_ff @(posedge i_clk) begin
     if (i_bind_valid) begin
       req_r   <= i_bind_req;
       beats_r <= bind_beats;
-      flush_r <= bind_rem == '0 || bind_rem > LANE_IDX_W'(HEAD_LANES);
+      flush_r <= bind_end > 9'(AXIS_KEEP_W);
     end
     if (i_crc_valid) crc_r <= i_crc;
   end
@@ -125,6 +138,8 @@ module inr_egress_ctx
       known_nxt[i_rsp_beat] = 1'b1;
       flags_nxt             = flags_nxt | i_rsp_flags;
     end
+
+    if (i_late_valid) flags_nxt = flags_nxt | i_late_flags;
 
     if (i_bind_valid) begin
       known_nxt = i_bind_known;
@@ -223,7 +238,7 @@ module inr_egress_ctx
   // so the context is not rebound until all of them have returned.
   assign o_free = state_r == CTX_IDLE && outstanding_r == '0;
   assign o_eligible = state_r == CTX_WAIT &&
-      (req_r.kind != SEND_ROOT_MCAST || (full_r && outstanding_r == '0));
+      (req_r.kind != SEND_ROOT_MCAST || (full_r && outstanding_r == '0 && !i_late_busy));
 
   assign o_state = state_r;
   assign o_req = req_r;

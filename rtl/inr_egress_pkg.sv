@@ -14,9 +14,6 @@ package inr_egress_pkg;
   localparam int CTX_SEL_W = $clog2(CTX_PER_PORT);
   localparam int PORT_W = $clog2(PORTS);
   localparam int BEAT_COUNT_W = BEAT_IDX_W + 1;
-  localparam int HDR_W = HDR_BYTES * 8;
-  localparam int CARRY_LANES = HDR_BYTES / (LANE_W / 8);
-  localparam int HEAD_LANES = LANES - CARRY_LANES;
   localparam int KEEP_IDX_W = $clog2(AXIS_KEEP_W);
 
   // ============================================================================
@@ -65,6 +62,16 @@ package inr_egress_pkg;
 
   function automatic logic is_upward(input send_kind_e kind);
     return kind == SEND_UP_PARTIAL || kind == SEND_RESEND;
+  endfunction
+
+  // Bytes per payload element on the wire, as a power of two
+  function automatic logic [2:0] size_log2(input send_req_t req);
+    return is_upward(req.kind) ? 3'd2 : elem_bytes_log2(req.dtype);
+  endfunction
+
+  // Root multicasts whose header waits for the narrowing flags
+  function automatic logic narrow_root(input send_req_t req);
+    return req.kind == SEND_ROOT_MCAST && req.dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
   endfunction
 
   // Data packet header with the flags and CRC left at zero

@@ -25,6 +25,14 @@ module inr_egress_port
     output logic      [  CTX_PER_PORT-1:0] o_ctx_busy,
     output slot_t     [  CTX_PER_PORT-1:0] o_ctx_slot,
     output gen_t      [  CTX_PER_PORT-1:0] o_ctx_gen,
+    output dtype_e    [  CTX_PER_PORT-1:0] o_ctx_dtype,
+    output elem_count_t [CTX_PER_PORT-1:0] o_ctx_count,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_want,
+
+    // Narrowing flags of final beats
+    input logic   [CTX_PER_PORT-1:0] i_late_valid,
+    input flags_t [CTX_PER_PORT-1:0] i_late_flags,
+    input logic   [CTX_PER_PORT-1:0] i_late_busy,
 
     // Matched final-beat events
     input logic       [BANKS-1:0]                   i_evt_valid,
@@ -61,7 +69,10 @@ module inr_egress_port
 
   localparam int ENTRY_W = $clog2(WINDOW_BEATS);
   localparam int UPPER_W = BEAT_COUNT_W - ENTRY_W;
-  localparam int OUT_DEPTH = 3;
+  localparam int OUT_DEPTH = 4;
+  localparam int QUARTERS = 4;
+  localparam int QUARTER_W = AXIS_DATA_W / QUARTERS;
+  localparam int PAYLOAD_W = ELEM_COUNT_W + 2;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int POLL_W = $clog2(POLL_DELAY + 1);
   localparam int ARB_W = 2;
@@ -149,6 +160,9 @@ module inr_egress_port
         .i_rsp_beat       (rsp.beat),
         .i_rsp_final      (rsp_final),
         .i_rsp_flags      (rsp_flags),
+        .i_late_valid     (i_late_valid[sel]),
+        .i_late_flags     (i_late_flags[sel]),
+        .i_late_busy      (i_late_busy[sel]),
         .i_rd_issue       (rd_issue[sel]),
         .i_probe_grant    (probe_grant[sel]),
         .o_probe_valid    (probe_valid[sel]),
@@ -173,6 +187,9 @@ module inr_egress_port
     assign o_ctx_busy[sel] = ctx_state[sel] != CTX_IDLE;
     assign o_ctx_slot[sel] = ctx_req[sel].slot;
     assign o_ctx_gen[sel]  = ctx_req[sel].gen;
+    assign o_ctx_dtype[sel] = ctx_req[sel].dtype;
+    assign o_ctx_count[sel] = ctx_req[sel].elem_count;
+    assign o_ctx_want[sel] = ctx_state[sel] == CTX_WAIT && narrow_root(ctx_req[sel]);
     assign o_done_req[sel] = ctx_state[sel] == CTX_FINISH;
   end
 
@@ -223,9 +240,10 @@ module inr_egress_port
   // ============================================================================
 
   // Entry e holds the beat of the window [next, next + WINDOW_BEATS) whose
-  // low bits equal e.
+  // low bits equal e. The data are one flop vector, because several banks
+  // write entries in one cycle and a RAM could not take it.
+  lanes_t       [WINDOW_BEATS-1:0] entry_data_r;
   entry_state_e                    entry_state_r    [WINDOW_BEATS];
-  lanes_t                          entry_data_r     [WINDOW_BEATS];
   logic                            entry_poison_r   [WINDOW_BEATS];
   logic         [BEAT_COUNT_W-1:0] entry_beat       [WINDOW_BEATS];
   logic         [     UPPER_W-1:0] entry_upper_r    [WINDOW_BEATS];
@@ -384,9 +402,21 @@ module inr_egress_port
   token_e                   s1_token_r;
   logic                     s1_last_r;
   logic                     s1_poison_r;
+  logic                     s1_narrow_r;
+  logic                     s1_emit_r;
+  logic   [            1:0] s1_quarter_r;
   lanes_t                   s1_data_r;
+  logic   [            1:0] narrow_valid_r;
+  logic                     narrow_busy;
+  logic   [            1:0] narrow_emits;
   logic   [OUT_COUNT_W-1:0] out_count;
   logic                     credit;
+  logic   [            2:0] act_size;
+  logic                     act_narrow;
+  logic   [            1:0] quarter_r;
+  logic   [            1:0] issue_quarter;
+  logic   [            2:0] issue_fill;
+  logic                     issue_emit;
   logic                     data_issue;
   logic                     flush_issue;
   logic                     last_issue;
@@ -400,11 +430,25 @@ module inr_egress_port
   logic   [  CTX_SEL_W-1:0] arb_ctx_winner;
   logic                     arb_ctx_any;
 
-  // Credits cover the beat in S1 and every beat in the output queue
-  assign credit = int'(out_count) + int'(s1_valid_r) < OUT_DEPTH;
+  // A slot beat of the packet fills 1, 2 or 4 quarters of an output beat,
+  // starting after the header's quarter
+  assign act_size = size_log2(act_req);
+  assign act_narrow = act_size != 3'd2;
+  assign issue_quarter = next_r == '0 ? 2'd1 : quarter_r;
+  assign issue_fill = {1'b0, issue_quarter} + (3'd1 << act_size);
+  assign issue_emit = issue_fill[2] || last_issue;
+
+  // Narrow beats reach the output three cycles after issue and wide ones one
+  // cycle after, so a new packet or control beat waits until the narrowing
+  // stages can no longer overtake it
+  assign narrow_busy = (s1_valid_r && s1_narrow_r) || narrow_valid_r[0];
+
+  // Credits count the output beats that S1 and the narrowing stages will push
+  assign credit = int'(out_count) + int'(s1_valid_r && s1_emit_r) + int'(narrow_emits[0]) +
+      int'(narrow_emits[1]) < OUT_DEPTH;
 
   assign data_issue = active_r && entry_in_range_r[head] && entry_state_r[head] == ENTRY_VALID &&
-      credit;
+      credit && (next_r != '0 || !narrow_busy);
   assign flush_issue = active_r && next_r == act_beats && act_flush && credit;
   assign last_issue = flush_issue || (data_issue && next_r == act_beats - 1'b1 && !act_flush);
   assign finish_poisoned = poison_acc_r || (data_issue && entry_poison_r[head]);
@@ -423,7 +467,7 @@ module inr_egress_port
     for (int sel = 0; sel < CTX_PER_PORT; sel++) begin
       arb_request[sel] = !active_r && ctx_eligible[sel];
     end
-    arb_request[CTX_PER_PORT] = !active_r && i_ctrl_valid && credit;
+    arb_request[CTX_PER_PORT] = !active_r && i_ctrl_valid && credit && !narrow_busy;
 
     arb_winner                = '0;
     arb_any                   = 1'b0;
@@ -461,7 +505,10 @@ module inr_egress_port
       poison_acc_r <= 1'b0;
       backoff_r    <= '0;
       arb_last_r   <= ARB_CTRL;
+      quarter_r    <= '0;
     end else begin
+      if (data_issue) quarter_r <= issue_fill[1:0];
+
       if (ctrl_issue) arb_last_r <= ARB_CTRL;
       else if (arb_ctx) arb_last_r <= ARB_W'(arb_sel);
 
@@ -555,13 +602,17 @@ module inr_egress_port
   wire_hdr_t                     pkt_hdr_r;
   logic      [EGRESS_USER_W-1:0] pkt_tuser_r;
   logic      [  AXIS_KEEP_W-1:0] pkt_keep_r;
+  dtype_e                        pkt_dtype_r;
+  logic      [              2:0] pkt_size_r;
   logic      [  AXIS_KEEP_W-1:0] act_keep;
   logic      [   KEEP_IDX_W-1:0] act_last_byte;
+  logic      [    PAYLOAD_W-1:0] act_bytes;
 
-  // Last byte of the packet within its last beat, (32 + 4n - 1) mod 128
-  assign act_last_byte = KEEP_IDX_W'({act_req.elem_count, 2'b00} + (HDR_BYTES - 1));
+  // Last byte of the packet within its last beat, (32 + n * size - 1) mod 128
+  assign act_bytes = PAYLOAD_W'(act_req.elem_count) << act_size;
+  assign act_last_byte = KEEP_IDX_W'(act_bytes + (HDR_BYTES - 1));
 
-  assign act_keep[0]   = 1'b1;
+  assign act_keep[0] = 1'b1;
   for (genvar byte_index = 1; byte_index < AXIS_KEEP_W; byte_index++) begin : g_keep
     assign act_keep[byte_index] = KEEP_IDX_W'(byte_index) <= act_last_byte;
   end
@@ -573,8 +624,11 @@ module inr_egress_port
 
   always_ff @(posedge i_clk) begin
     if (data_issue || flush_issue || ctrl_issue) begin
-      s1_last_r   <= last_issue || ctrl_issue;
-      s1_poison_r <= data_issue && entry_poison_r[head];
+      s1_last_r    <= last_issue || ctrl_issue;
+      s1_poison_r  <= data_issue && entry_poison_r[head];
+      s1_narrow_r  <= !ctrl_issue && act_narrow;
+      s1_emit_r    <= !data_issue || issue_emit;
+      s1_quarter_r <= issue_quarter;
       if (ctrl_issue) s1_token_r <= TOKEN_CTRL;
       else if (flush_issue) s1_token_r <= TOKEN_FLUSH;
       else if (next_r == '0) s1_token_r <= TOKEN_FIRST;
@@ -589,66 +643,156 @@ module inr_egress_port
       pkt_hdr_r   <= act_hdr;
       pkt_tuser_r <= tuser_of(act_req.multicast, act_req.dest);
       pkt_keep_r  <= act_keep;
+      pkt_dtype_r <= act_req.dtype;
+      pkt_size_r  <= act_size;
     end
   end
 
   // ============================================================================
-  // Realignment
+  // Narrowing
   // ============================================================================
 
-  // A narrowing unit for the 16-bit and 8-bit types drops in between S1 and
-  // this stage, with OUT_DEPTH grown by its latency.
-  lanes_t                                  lane_data;
-  logic      [CARRY_LANES-1:0][LANE_W-1:0] carry_r;
-  logic                                    discard_r;
-  logic                                    discard;
-  out_beat_t                               out_beat;
+  // Downward packets of the 16-bit and 8-bit types take two more stages. The
+  // header flags of a root multicast were collected before it started, so
+  // the flags raised here are not used.
+  typedef struct packed {
+    token_e     token;
+    logic       last;
+    logic       poison;
+    logic       emit;
+    logic [1:0] quarter;
+  } item_t;
 
-  assign lane_data = s1_data_r;
-  assign discard   = s1_poison_r || (s1_token_r != TOKEN_FIRST && discard_r);
+  item_t  [1:0] narrow_item_r;
+  lanes_t       narrow_data;
+  logic         narrow_out_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  inr_alu_narrow u_narrow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s1_valid_r && s1_narrow_r),
+      .i_dtype(pkt_dtype_r),
+      .i_data (s1_data_r),
+      .o_valid(narrow_out_valid),
+      .o_data (narrow_data),
+      .o_flags()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) narrow_valid_r <= '0;
+    else narrow_valid_r <= {narrow_valid_r[0], s1_valid_r && s1_narrow_r};
+    narrow_item_r[0] <= '{s1_token_r, s1_last_r, s1_poison_r, s1_emit_r, s1_quarter_r};
+    narrow_item_r[1] <= narrow_item_r[0];
+  end
+
+  for (genvar stage = 0; stage < 2; stage++) begin : g_narrow_emit
+    assign narrow_emits[stage] = narrow_valid_r[stage] && narrow_item_r[stage].emit;
+  end
+
+  // ============================================================================
+  // Packing
+  // ============================================================================
+
+  // Each item places its slot beat at its quarter, after the quarters already
+  // held, and an item that completes an output beat pushes it. Quarters past
+  // the output beat are held for the next one.
+  item_t                                       pack_item;
+  logic                                        pack_valid;
+  logic                                        pack_narrow;
+  logic      [                          2:0] pack_span;
+  logic      [        AXIS_DATA_W-1:0]       chunk;
+  logic      [   2*QUARTERS-1:0][QUARTER_W-1:0] window;
+  logic      [     QUARTERS-1:0][QUARTER_W-1:0] base;
+  logic      [     QUARTERS-1:0][QUARTER_W-1:0] hold_r;
+  logic                                        discard_r;
+  logic                                        discard;
+  out_beat_t                                   out_beat;
+
+  assign pack_narrow = narrow_valid_r[1];
+  assign pack_valid = (s1_valid_r && !s1_narrow_r) || pack_narrow;
+  assign pack_item = pack_narrow ? narrow_item_r[1] :
+      '{s1_token_r, s1_last_r, s1_poison_r, s1_emit_r, s1_quarter_r};
 
   always_comb begin
-    out_beat       = '0;
-    out_beat.tlast = s1_last_r;
-    out_beat.tkeep = s1_last_r ? pkt_keep_r : '1;
-    out_beat.tuser = pkt_tuser_r;
-    unique case (s1_token_r)
-      TOKEN_FIRST: out_beat.tdata = {lane_data[HEAD_LANES-1:0], pkt_hdr_r};
-      TOKEN_MID:   out_beat.tdata = {lane_data[HEAD_LANES-1:0], carry_r};
-      TOKEN_FLUSH: out_beat.tdata = {(HEAD_LANES * LANE_W)'(0), carry_r};
-      default: begin
-        out_beat.tdata = {(AXIS_DATA_W - HDR_W)'(0), pkt_hdr_r};
-        out_beat.tkeep = {(AXIS_KEEP_W - HDR_BYTES)'(0), {HDR_BYTES{1'b1}}};
+    chunk = s1_data_r;
+    if (pack_narrow) begin
+      chunk = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pkt_size_r == 3'd1) chunk[16*lane+:16] = narrow_data[lane][15:0];
+        else chunk[8*lane+:8] = narrow_data[lane][7:0];
       end
+    end
+  end
+
+  always_comb begin
+    unique case (pack_item.token)
+      TOKEN_FIRST, TOKEN_MID: pack_span = pack_narrow ? 3'd1 << pkt_size_r : 3'd4;
+      default:                pack_span = '0;
     endcase
-    if (s1_last_r && s1_token_r != TOKEN_CTRL) out_beat.tuser[TUSER_DISCARD_BIT] = discard;
+  end
+
+  assign base = pack_item.token == TOKEN_FIRST ? (AXIS_DATA_W)'(pkt_hdr_r) : hold_r;
+
+  always_comb begin
+    window = '0;
+    for (int quarter = 0; quarter < 2 * QUARTERS; quarter++) begin
+      for (int start = 0; start < QUARTERS; start++) begin
+        if (pack_item.quarter == 2'(start)) begin
+          if (quarter < start) window[quarter] = base[quarter];
+          else if (quarter - start < int'(pack_span))
+            window[quarter] = chunk[QUARTER_W*(quarter-start)+:QUARTER_W];
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r && (s1_token_r == TOKEN_FIRST || s1_token_r == TOKEN_MID)) begin
-      carry_r <= lane_data[LANES-1:HEAD_LANES];
+    if (pack_valid && pack_item.token inside {TOKEN_FIRST, TOKEN_MID}) begin
+      hold_r <= pack_item.emit ? window[2*QUARTERS-1:QUARTERS] : window[QUARTERS-1:0];
     end
   end
+
+  assign discard = pack_item.poison || (pack_item.token != TOKEN_FIRST && discard_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) discard_r <= 1'b0;
-    else if (s1_valid_r) discard_r <= discard;
+    else if (pack_valid) discard_r <= discard;
+  end
+
+  always_comb begin
+    out_beat       = '0;
+    out_beat.tdata = window[QUARTERS-1:0];
+    out_beat.tlast = pack_item.last;
+    out_beat.tkeep = pack_item.last ? pkt_keep_r : '1;
+    out_beat.tuser = pkt_tuser_r;
+    if (pack_item.token == TOKEN_CTRL) begin
+      out_beat.tdata = (AXIS_DATA_W)'(pkt_hdr_r);
+      out_beat.tkeep = {(AXIS_KEEP_W - HDR_BYTES)'(0), {HDR_BYTES{1'b1}}};
+    end
+    if (pack_item.last && pack_item.token != TOKEN_CTRL) begin
+      out_beat.tuser[TUSER_DISCARD_BIT] = discard;
+    end
   end
 
   // ============================================================================
   // Output queue
   // ============================================================================
 
+  logic      out_push;
   logic      out_ready;
   out_beat_t out_head;
 
-  inr_fifo #(
+  assign out_push = pack_valid && pack_item.emit;
+
+  inr_egress_queue #(
       .DEPTH(OUT_DEPTH),
       .T    (out_beat_t)
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(s1_valid_r),
+      .i_valid(out_push),
       .o_ready(out_ready),
       .i_data (out_beat),
       .o_valid(o_tvalid),
@@ -668,7 +812,14 @@ module inr_egress_port
 
 `ifndef SYNTHESIS
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
+
+  a_pack_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(s1_valid_r && !s1_narrow_r && narrow_valid_r[1]));
+
+  a_narrow_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) narrow_valid_r[1] == narrow_out_valid);
 
   a_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

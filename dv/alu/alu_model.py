@@ -49,10 +49,6 @@ def is_nan(bits):
     return (bits & 0x7F80_0000) == 0x7F80_0000 and (bits & 0x007F_FFFF) != 0
 
 
-def is_signalling(bits):
-    return is_nan(bits) and not bits & 0x0040_0000
-
-
 def pack_lanes(words):
     packed = 0
     for lane, word in enumerate(words):
@@ -160,7 +156,7 @@ def narrow_lane(dtype, word):
     sign = (word >> 31) << (width - 1)
 
     if is_nan(word):
-        return canonical_nan, FLAG_INVALID if is_signalling(word) else 0
+        return canonical_nan, FLAG_INVALID
 
     value = np.array([word], dtype=np.uint32).view(np.float32)
     narrow = value.astype(numpy_type)

@@ -4,4 +4,4 @@
 
 TOPLEVEL = "inr_egress"
 FILELISTS = ["inr_egress.f"]
-TEST_MODULES = ["test_egress"]
+TEST_MODULES = ["test_egress", "test_egress_narrow"]

@@ -4,6 +4,11 @@
 
 from dataclasses import dataclass, field
 
+import numpy as np
+
+from model.numeric import ELEMENT_BYTES, NARROW, narrow
+from model.packet import DType
+
 # ==============================================================================
 # Sizes and encodings
 # ==============================================================================
@@ -244,12 +249,26 @@ def split_beats(packet_bytes):
     return beats
 
 
+def wire_payload(request, image):
+    """Payload bytes and the flags raised by narrowing them."""
+    upward = request.kind in (SEND_UP_PARTIAL, SEND_RESEND)
+    words = [image.words[element // LANES][element % LANES] for element in range(request.elem_count)]
+    dtype = DType(request.dtype)
+    if upward or dtype not in NARROW:
+        return b"".join(word.to_bytes(4, "little") for word in words), 0
+    values = np.array(words, dtype=np.uint32).view(np.float32)
+    bits, flags = narrow(values, dtype)
+    size = ELEMENT_BYTES[dtype]
+    return b"".join(int(value).to_bytes(size, "little") for value in bits), flags
+
+
 def data_packet(request, image):
     upward = request.kind in (SEND_UP_PARTIAL, SEND_RESEND)
     count = request.elem_count
     used = beats_of(count)
+    payload, narrow_flags = wire_payload(request, image)
     if request.kind == SEND_ROOT_MCAST:
-        header_flags = 0
+        header_flags = narrow_flags
         for beat in range(used):
             header_flags |= image.flags[beat]
     elif request.kind in (SEND_RESULT_MCAST, SEND_REPLAY):
@@ -264,13 +283,10 @@ def data_packet(request, image):
         OPC_CONTRIBUTION if upward else OPC_RESULT, wire_type, request.op, 0 if upward else 1,
         request.group, request.seq, request.rank, header_flags, count,
     )
-    payload = bytearray()
-    for element in range(count):
-        payload += image.words[element // LANES][element % LANES].to_bytes(4, "little")
     discard = int(any(image.poison[beat] for beat in range(used)))
     return ExpectedPacket(
         key=request.key(),
-        beats=split_beats(head + bytes(payload)),
+        beats=split_beats(head + payload),
         tuser=tuser_of(request.multicast, request.dest),
         discard=discard,
         label=KIND_NAMES[request.kind],
@@ -299,6 +315,8 @@ def expected_done(request, image, sent):
         for beat in range(used):
             flags |= image.flags[beat]
             poisoned |= image.poison[beat]
+        if request.kind == SEND_ROOT_MCAST:
+            flags |= wire_payload(request, image)[1]
     return {
         "kind": request.kind, "slot": request.slot, "gen": request.gen, "group": request.group,
         "seq": request.seq, "sent": int(sent), "poisoned": poisoned, "flags": flags,

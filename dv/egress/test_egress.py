@@ -419,3 +419,84 @@ async def test_four_port_readback(dut):
         dut._log.info(f"slot phases {phases}: packets start at {starts} and take {spans} "
                       f"cycles, {rate:.2f} beats per cycle over four ports")
     await finish(bench)
+
+
+@cocotb.test()
+async def test_early_events(dut):
+    """Final-beat events that reach the egress before their send request."""
+    bench = await start(dut, 16, pipe_depth=0)
+    pool = SlotPool(bench)
+    for index in range(24):
+        kind = (m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST, m.SEND_RESULT_MCAST)[index % 3]
+        elements = bench.rng.choice((1, 40, 300, 1024))
+        beats = m.beats_of(elements)
+        slot = pool.take()
+        image = bench.new_image(slot, bench.rng.randrange(16), flag_rate=0.1,
+                                partial=kind == m.SEND_RESULT_MCAST)
+        request = bench.request(kind, slot, image.gen, elements,
+                                dtype=bench.rng.choice(DATA_TYPES), op=bench.rng.randrange(3),
+                                flags=bench.rng.getrandbits(4))
+
+        # The first events go out before the request and the rest after it
+        early = bench.rng.randint(1, beats)
+        base = bench.now + 2
+        for beat in range(early):
+            bench.bank_queues[m.bank_of(slot, beat)].append((base + beat, slot, beat))
+        for queue in bench.bank_queues:
+            queue.sort()
+        late = [(1 + offset, beat) for offset, beat in enumerate(range(early, beats))]
+        bench.queue_send(request, late, not_before=base + early + bench.rng.randint(0, 20))
+        await bench.drain()
+        pool.give(slot)
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_retransmission(dut):
+    """Retransmit requests to the missing children, resends read back, drops counted."""
+    bench = await start(dut, 17)
+    pool = SlotPool(bench)
+    rng = bench.rng
+
+    # One multicast copy per missing child, header only
+    requests = []
+    for _ in range(8):
+        children = rng.getrandbits(64) | 1
+        arrived = rng.getrandbits(64) & children & ~(1 << (children.bit_length() - 1))
+        packet = m.CtrlPacket(opcode=m.OPC_RETX_REQUEST, down=1, group=rng.randrange(1024),
+                              seq=bench.new_seq(), dtype=rng.randrange(6), op=rng.randrange(3),
+                              rank=rng.randrange(64), multicast=1, dest=children & ~arrived)
+        bench.queue_ctrl(packet)
+        requests.append(packet)
+
+    # Resends of retained partials, in the accumulation type
+    resends = []
+    for _ in range(6):
+        resends.append(data_send(bench, pool, m.SEND_RESEND, rng.randint(1, 1024)))
+    await finish(bench)
+
+    for packet in requests:
+        port = bench.observed.get(packet.key())
+        beats = bench.expected[packet.key()].beats
+        if port is None or len(beats) != 1 or beats[0][1] != (1 << m.HEADER_BYTES) - 1:
+            bench.error(f"retransmit request {packet.key()} is not one header-only beat")
+        if beats[0][0][0] != m.OPC_RETX_REQUEST or beats[0][0][8:10] != b"\x00\x00":
+            bench.error(f"retransmit request {packet.key()}: opcode or element count wrong")
+    for request in resends:
+        head = bench.expected[request.key()].beats[0][0]
+        if head[0] != m.OPC_CONTRIBUTION or head[7] != 0 or (head[1] >> 6) & 1:
+            bench.error(f"resend {request.key()}: not an upward CONTRIBUTION without flags")
+        if not bench.dones[request.key()]["sent"]:
+            bench.error(f"resend {request.key()} dropped with contexts free")
+
+    # With every context held and a send waiting, resends are dropped and counted
+    for _ in range(10):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=400)
+    dropped = [data_send(bench, pool, m.SEND_RESEND, 100) for _ in range(3)]
+    await finish(bench)
+    for request in dropped:
+        if bench.dones[request.key()]["sent"]:
+            bench.error(f"resend {request.key()} sent with no context free")
+    if bench.drop_count != len(dropped):
+        bench.error(f"SEND_DROPPED counted {bench.drop_count}, expected {len(dropped)}")
+    assert not bench.errors, bench.errors[0]

@@ -1,0 +1,278 @@
+# ==============================================================================
+# test_egress_narrow.py : narrow-type packets of inr_egress
+# ==============================================================================
+
+import ml_dtypes
+import numpy as np
+
+import cocotb
+
+import egress_model as m
+from test_egress import SlotPool, cycles, finish, packet_beats, start
+
+NARROW_TYPES = (m.DT_BF16, m.DT_FP16, m.DT_E4M3, m.DT_E5M2)
+TYPE_NAMES = {m.DT_BF16: "BF16", m.DT_FP16: "FP16", m.DT_E4M3: "E4M3", m.DT_E5M2: "E5M2"}
+ELEMENT_BYTES = {m.DT_BF16: 2, m.DT_FP16: 2, m.DT_E4M3: 1, m.DT_E5M2: 1}
+NUMPY_TYPE = {m.DT_BF16: ml_dtypes.bfloat16, m.DT_FP16: np.float16,
+              m.DT_E4M3: ml_dtypes.float8_e4m3fn, m.DT_E5M2: ml_dtypes.float8_e5m2}
+LARGEST = {dtype: float(ml_dtypes.finfo(NUMPY_TYPE[dtype]).max) for dtype in NARROW_TYPES}
+SMALLEST = {dtype: float(ml_dtypes.finfo(NUMPY_TYPE[dtype]).smallest_subnormal)
+            for dtype in NARROW_TYPES}
+
+# Element counts around every quarter and beat boundary of the packing
+COUNTS = (1, 2, 15, 16, 17, 24, 25, 31, 32, 33, 47, 48, 49, 63, 64, 65, 95, 96, 97, 111, 112,
+          113, 127, 128, 129, 255, 256, 257, 500, 777, 1000, 1023, 1024)
+
+
+# ==============================================================================
+# Values
+# ==============================================================================
+
+def fp32_word(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def widened(dtype, bits):
+    """FP32 word of a narrow bit pattern, widened exactly."""
+    unsigned = np.uint16 if ELEMENT_BYTES[dtype] == 2 else np.uint8
+    value = np.array([bits], dtype=unsigned).view(NUMPY_TYPE[dtype]).astype(np.float32)
+    return int(value.view(np.uint32)[0])
+
+
+def fp32_value(word):
+    return np.array([word], dtype=np.uint32).view(np.float32)[0]
+
+
+def exact_bits(rng, dtype):
+    """A random narrow bit pattern other than a NaN."""
+    width = 8 * ELEMENT_BYTES[dtype]
+    while True:
+        bits = rng.getrandbits(width)
+        if not np.isnan(fp32_value(widened(dtype, bits))):
+            return bits
+
+
+def special_words(dtype):
+    """Edges of the format: range, ties, subnormals, infinities and NaNs."""
+    largest = LARGEST[dtype]
+    smallest = SMALLEST[dtype]
+    values = [largest, largest * 1.01, largest * 1.2, largest * 4, smallest, smallest / 2,
+              smallest * 0.75, smallest * 1.5, smallest * 2.5, 1.0 + 2.0 ** -12, 3.0e-3]
+    words = []
+    for value in values:
+        words += [fp32_word(value), fp32_word(-value)]
+    return words + [0x0000_0000, 0x8000_0000, 0x7F80_0000, 0xFF80_0000, 0x7FC0_0000,
+                    0xFFA0_0001, 0x7F7F_FFFF, 0x0000_0001]
+
+
+def random_word(rng, dtype, edge_rate):
+    if rng.random() < edge_rate:
+        return rng.choice(special_words(dtype))
+    if rng.random() < 0.5:
+        return widened(dtype, exact_bits(rng, dtype))
+    low = np.log2(SMALLEST[dtype]) - 2
+    high = np.log2(LARGEST[dtype]) + 0.5
+    value = 2.0 ** rng.uniform(low, high) * rng.choice((1, -1))
+    return fp32_word(value)
+
+
+def fill_image(bench, image, dtype, edge_rate):
+    rng = bench.rng
+    if dtype not in NARROW_TYPES:
+        return
+    image.words = [[random_word(rng, dtype, edge_rate) for _ in range(m.LANES)]
+                   for _ in range(m.BEATS_PER_SLOT)]
+
+
+def narrow_send(bench, pool, kind, dtype, elements, edge_rate=0.05, order="in_order", start=1,
+                gap=(1, 1), flag_rate=0.0, not_before=0, flags=None):
+    rng = bench.rng
+    slot = pool.take()
+    final = kind in (m.SEND_REPLAY, m.SEND_RESEND)
+    image = bench.new_image(slot, rng.randrange(16), flag_rate=flag_rate, final=final,
+                            partial=kind == m.SEND_RESULT_MCAST)
+    fill_image(bench, image, dtype, edge_rate)
+    if flags is None:
+        flags = rng.getrandbits(4) if kind in (m.SEND_RESULT_MCAST, m.SEND_REPLAY) else 0
+    request = bench.request(kind, slot, image.gen, elements, dtype=dtype, op=rng.randrange(3),
+                            flags=flags)
+    plan = [] if final else bench.event_plan(m.beats_of(elements), start, order, gap)
+    bench.queue_send(request, plan, not_before)
+    return request
+
+
+def header_of(bench, request):
+    return bench.expected[request.key()].beats[0][0]
+
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+@cocotb.test()
+async def test_narrow_packing(dut):
+    """Replays of every narrow type and count: packing, TKEEP and one slot beat per cycle."""
+    bench = await start(dut, 21, pipe_depth=0)
+    pool = SlotPool(bench)
+    for dtype in NARROW_TYPES:
+        slow = []
+        for elements in COUNTS:
+            request = narrow_send(bench, pool, m.SEND_REPLAY, dtype, elements,
+                                  not_before=bench.now + 1)
+            await bench.drain()
+            pool.give(request.slot)
+            key = request.key()
+            span = bench.last_accept[key] - bench.first_valid[key] + 1
+            if span > m.beats_of(elements) + 1:
+                slow.append((elements, span))
+        dut._log.info(f"{TYPE_NAMES[dtype]}: {len(COUNTS)} replays checked")
+        if slow:
+            bench.error(f"{TYPE_NAMES[dtype]}: slower than one slot beat per cycle "
+                        f"(elements, cycles): {slow}")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_narrow_root_flags(dut):
+    """Root multicasts add the narrowing flags to the header, events in any order."""
+    bench = await start(dut, 22)
+    bench.tready_prob = [0.9, 0.7, 1.0, 0.8]
+    pool = SlotPool(bench)
+    seen = 0
+    requests = []
+    for index in range(48):
+        dtype = NARROW_TYPES[index % 4]
+        edge_rate = (0.0, 0.002, 0.05)[index % 3]
+        request = narrow_send(bench, pool, m.SEND_ROOT_MCAST, dtype,
+                              bench.rng.choice((1, 16, 33, 100, 512, 1024)), edge_rate=edge_rate,
+                              order=bench.rng.choice(("in_order", "random", "reverse")),
+                              start=bench.rng.randint(0, 4), gap=(0, 2), flag_rate=0.1,
+                              not_before=index * 40)
+        requests.append(request)
+    await finish(bench)
+    for request in requests:
+        if header_of(bench, request)[7] & 0xF:
+            seen += 1
+    dut._log.info(f"{seen} of {len(requests)} root multicasts carry flags")
+    if seen == 0:
+        bench.error("no root multicast raised a narrowing flag")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_narrow_saturation(dut):
+    """Format edges in every lane: overflow, saturation, E4M3 infinity and NaNs."""
+    bench = await start(dut, 23)
+    pool = SlotPool(bench)
+    raised = {}
+    for dtype in NARROW_TYPES:
+        for kind in (m.SEND_ROOT_MCAST, m.SEND_REPLAY):
+            request = narrow_send(bench, pool, kind, dtype, 1024, edge_rate=1.0, flags=0)
+            await finish(bench)
+            image = bench.images[request.slot]
+            raised[(dtype, kind)] = m.wire_payload(request, image)[1]
+            if kind == m.SEND_ROOT_MCAST and header_of(bench, request)[7] != raised[(dtype, kind)]:
+                bench.error(f"{TYPE_NAMES[dtype]} root multicast header flags "
+                            f"{header_of(bench, request)[7]:#x}")
+    for dtype in NARROW_TYPES:
+        flags = raised[(dtype, m.SEND_ROOT_MCAST)]
+        want = 0xF & ~(4 if dtype in (m.DT_E4M3, m.DT_E5M2) else 1)
+        if flags != want:
+            bench.error(f"{TYPE_NAMES[dtype]}: edge values raise {flags:#x}, expected {want:#x}")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_narrow_late_root(dut):
+    """Root multicasts bound from the pending queue collect their flags from probes."""
+    bench = await start(dut, 24)
+    pool = SlotPool(bench)
+    for index in range(20):
+        dtype = NARROW_TYPES[index % 4]
+        if index % 3 == 0:
+            narrow_send(bench, pool, m.SEND_UP_PARTIAL, dtype, 1024, start=20 + 3 * index,
+                        gap=(1, 2))
+        else:
+            narrow_send(bench, pool, m.SEND_ROOT_MCAST, dtype, 1024, edge_rate=0.01,
+                        order=bench.rng.choice(("in_order", "local")), start=20 + 3 * index,
+                        gap=(1, 2), flag_rate=0.05)
+    await finish(bench)
+    if bench.stats["reads_not_final"] == 0:
+        bench.error("no late-bound send polled a beat that was not final yet")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_narrow_upward_fp32(dut):
+    """Upward partials and resends of narrow groups stay in FP32."""
+    bench = await start(dut, 25)
+    pool = SlotPool(bench)
+    requests = []
+    for index in range(24):
+        kind = m.SEND_UP_PARTIAL if index % 2 else m.SEND_RESEND
+        requests.append(narrow_send(bench, pool, kind, NARROW_TYPES[index % 4],
+                                    bench.rng.choice((1, 25, 200, 1024)), edge_rate=0.1,
+                                    not_before=index * 20))
+    await finish(bench)
+    for request in requests:
+        head = header_of(bench, request)
+        if head[1] & 7 != m.DT_FP32 or head[7] != 0:
+            bench.error(f"upward {request.key()}: type {head[1] & 7}, flags {head[7]:#x}")
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_narrow_stored_result(dut):
+    """A RESULT received in a narrow type comes back with its own bits and flags."""
+    bench = await start(dut, 26)
+    pool = SlotPool(bench)
+    for index in range(16):
+        dtype = NARROW_TYPES[index % 4]
+        elements = bench.rng.choice((7, 48, 300, 1024))
+        slot = pool.take()
+        image = bench.new_image(slot, bench.rng.randrange(16), partial=True)
+        sent = [[exact_bits(bench.rng, dtype) for _ in range(m.LANES)]
+                for _ in range(m.BEATS_PER_SLOT)]
+        image.words = [[widened(dtype, bits) for bits in beat] for beat in sent]
+        flags = bench.rng.getrandbits(4)
+        request = bench.request(m.SEND_RESULT_MCAST, slot, image.gen, elements, dtype=dtype,
+                                flags=flags)
+        plan = bench.event_plan(m.beats_of(elements), start=5,
+                                order=bench.rng.choice(("in_order", "local")), gap=(0, 3))
+        bench.queue_send(request, plan, index * 60)
+
+        # The expected packet must hold the received bits unchanged
+        size = ELEMENT_BYTES[dtype]
+        payload = b"".join(sent[element // m.LANES][element % m.LANES].to_bytes(size, "little")
+                           for element in range(elements))
+        head = m.header(m.OPC_RESULT, dtype, request.op, 1, request.group, request.seq,
+                        request.rank, flags, elements)
+        if m.split_beats(head + payload) != m.data_packet(request, image).beats:
+            bench.error(f"{TYPE_NAMES[dtype]}: narrowing a widened value changed it")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_narrow_mixed_traffic(dut):
+    """Narrow and wide packets and control packets interleaved on every port."""
+    bench = await start(dut, 27)
+    bench.tready_prob = [0.8, 0.6, 1.0, 0.7]
+    bench.rd_ready_prob = 0.85
+    bench.done_stall_prob = 0.2
+    rng = bench.rng
+    pool = SlotPool(bench)
+    for index in range(200):
+        when = index * rng.randint(4, 12)
+        dtype = rng.choice(NARROW_TYPES + (m.DT_FP32, m.DT_INT32))
+        kind = rng.choice((m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST, m.SEND_RESULT_MCAST,
+                           m.SEND_REPLAY, m.SEND_RESEND))
+        narrow_send(bench, pool, kind, dtype, rng.randint(1, 1024), edge_rate=0.02,
+                    order=rng.choice(("in_order", "local", "random")),
+                    start=rng.randint(0, 30), gap=(0, 2), flag_rate=0.1, not_before=when)
+        if rng.random() < 0.3:
+            bench.queue_ctrl(bench.random_ctrl(), when)
+        if len(pool.free) < 64:
+            await bench.drain(40000)
+            pool = SlotPool(bench)
+    await finish(bench, limit=80000)
+    await cycles(bench, 2)
