@@ -101,15 +101,15 @@ module inr_alu_narrow_lane
       | (FIELD_W - 1)'(keep) & fraction_mask;
 
   always_ff @(posedge i_clk) begin
-    word_r1       <= i_data;
-    dtype_r1      <= i_dtype;
-    narrowing_r1  <= i_dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
-    nan_r1        <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] != '0;
-    infinite_r1   <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] == '0;
-    magnitude_r1  <= magnitude;
-    guard_r1      <= align_field[ALIGN_W-SIG_W-1];
-    sticky_r1     <= |align_field[ALIGN_W-SIG_W-2:0];
-    exp_over_r1   <= exp_out > format_in.top_exp;
+    word_r1      <= i_data;
+    dtype_r1     <= i_dtype;
+    narrowing_r1 <= i_dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
+    nan_r1       <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] != '0;
+    infinite_r1  <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] == '0;
+    magnitude_r1 <= magnitude;
+    guard_r1     <= align_field[ALIGN_W-SIG_W-1];
+    sticky_r1    <= |align_field[ALIGN_W-SIG_W-2:0];
+    exp_over_r1  <= exp_out > format_in.top_exp;
   end
 
   // ============================================================================

@@ -55,41 +55,41 @@ module inr_egress
   end
 
   // Context view, indexed by context id = sel * PORTS + port
-  logic       [  SEND_CONTEXTS-1:0] ctx_free;
-  logic       [  SEND_CONTEXTS-1:0] ctx_busy;
-  slot_t      [  SEND_CONTEXTS-1:0] ctx_slot;
-  gen_t       [  SEND_CONTEXTS-1:0] ctx_gen;
-  dtype_e     [  SEND_CONTEXTS-1:0] ctx_dtype;
-  elem_count_t [ SEND_CONTEXTS-1:0] ctx_count;
-  logic       [  SEND_CONTEXTS-1:0] ctx_want;
-  logic       [  SEND_CONTEXTS-1:0] late_valid;
-  flags_t     [  SEND_CONTEXTS-1:0] late_flags;
-  logic       [  SEND_CONTEXTS-1:0] late_busy;
-  logic       [  SEND_CONTEXTS-1:0] ctx_done_req;
-  send_done_t [  SEND_CONTEXTS-1:0] ctx_done;
-  logic       [  SEND_CONTEXTS-1:0] ctx_done_ack;
-  logic       [  SEND_CONTEXTS-1:0] bind_valid;
-  logic       [  SEND_CONTEXTS-1:0] crc_valid;
-  logic       [   DONE_COUNT_W-1:0] done_count;
+  logic        [  SEND_CONTEXTS-1:0] ctx_free;
+  logic        [  SEND_CONTEXTS-1:0] ctx_busy;
+  slot_t       [  SEND_CONTEXTS-1:0] ctx_slot;
+  gen_t        [  SEND_CONTEXTS-1:0] ctx_gen;
+  dtype_e      [  SEND_CONTEXTS-1:0] ctx_dtype;
+  elem_count_t [  SEND_CONTEXTS-1:0] ctx_count;
+  logic        [  SEND_CONTEXTS-1:0] ctx_want;
+  logic        [  SEND_CONTEXTS-1:0] late_valid;
+  flags_t      [  SEND_CONTEXTS-1:0] late_flags;
+  logic        [  SEND_CONTEXTS-1:0] late_busy;
+  logic        [  SEND_CONTEXTS-1:0] ctx_done_req;
+  send_done_t  [  SEND_CONTEXTS-1:0] ctx_done;
+  logic        [  SEND_CONTEXTS-1:0] ctx_done_ack;
+  logic        [  SEND_CONTEXTS-1:0] bind_valid;
+  logic        [  SEND_CONTEXTS-1:0] crc_valid;
+  logic        [   DONE_COUNT_W-1:0] done_count;
 
   // ============================================================================
   // Send intake
   // ============================================================================
 
-  logic                             head_valid;
-  send_req_t                        head;
-  logic                             head_bind;
-  logic                             send_bind;
-  logic                             send_drop;
-  logic                             send_push;
-  logic                             retry_kind;
-  logic                             room_r;
-  logic       [  SEND_CONTEXTS-1:0] bind_free;
-  logic       [     SEND_CTX_W-1:0] bind_ctx;
-  logic                             bind_any;
-  send_req_t                        bind_req;
-  logic       [PENDING_COUNT_W-1:0] pending_count;
-  logic       [         BUSY_W-1:0] busy_count;
+  logic                              head_valid;
+  send_req_t                         head;
+  logic                              head_bind;
+  logic                              send_bind;
+  logic                              send_drop;
+  logic                              send_push;
+  logic                              retry_kind;
+  logic                              room_r;
+  logic        [  SEND_CONTEXTS-1:0] bind_free;
+  logic        [     SEND_CTX_W-1:0] bind_ctx;
+  logic                              bind_any;
+  send_req_t                         bind_req;
+  logic        [PENDING_COUNT_W-1:0] pending_count;
+  logic        [         BUSY_W-1:0] busy_count;
 
   always_comb begin
     busy_count = '0;
@@ -250,11 +250,11 @@ module inr_egress
   // slot. A send bound to that slot and generation later reads every beat, as
   // one bound from the pending queue does, so the event's beat is not lost.
   // An older entry that matches by chance only costs the reads.
-  logic  [SLOTS-1:0] orphan_valid_r;
-  gen_t  [SLOTS-1:0] orphan_gen_r;
-  logic  [BANKS-1:0] orphan;
-  logic              send_orphan;
-  logic              bind_late;
+  logic [SLOTS-1:0] orphan_valid_r;
+  gen_t [SLOTS-1:0] orphan_gen_r;
+  logic [BANKS-1:0] orphan;
+  logic             send_orphan;
+  logic             bind_late;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_orphan
     assign orphan[bank] = i_final_valid[bank] && !(|evt_match[bank]) && !bind_hit[bank];
@@ -275,7 +275,7 @@ module inr_egress
   end
 
   assign send_orphan = orphan_valid_r[i_send.slot] && orphan_gen_r[i_send.slot] == i_send.gen;
-  assign bind_late = head_bind || send_orphan;
+  assign bind_late   = head_bind || send_orphan;
 
   // ============================================================================
   // Narrowing flags
@@ -333,8 +333,7 @@ module inr_egress
   // The response tag is the context number
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      nf_rsp_valid[bank] = i_rsp_valid[bank] && i_rsp[bank].final_beat &&
-          ctx_want[i_rsp[bank].tag];
+      nf_rsp_valid[bank] = i_rsp_valid[bank] && i_rsp[bank].final_beat && ctx_want[i_rsp[bank].tag];
       nf_rsp_dtype[bank] = ctx_dtype[i_rsp[bank].tag];
       nf_rsp_lanes[bank] = lanes_in(i_rsp[bank].beat, ctx_count[i_rsp[bank].tag]);
     end
@@ -567,41 +566,41 @@ module inr_egress
   // ============================================================================
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic       [CTX_PER_PORT-1:0]                   bind_port;
-    logic       [CTX_PER_PORT-1:0]                   crc_port;
-    logic       [CTX_PER_PORT-1:0]                   free_port;
-    logic       [CTX_PER_PORT-1:0]                   busy_port;
-    slot_t      [CTX_PER_PORT-1:0]                   slot_port;
-    gen_t       [CTX_PER_PORT-1:0]                   gen_port;
-    dtype_e     [CTX_PER_PORT-1:0]                   dtype_port;
-    elem_count_t [CTX_PER_PORT-1:0]                  count_port;
-    logic       [CTX_PER_PORT-1:0]                   want_port;
-    logic       [CTX_PER_PORT-1:0]                   late_valid_port;
-    flags_t     [CTX_PER_PORT-1:0]                   late_flags_port;
-    logic       [CTX_PER_PORT-1:0]                   late_busy_port;
-    logic       [CTX_PER_PORT-1:0]                   done_req_port;
-    send_done_t [CTX_PER_PORT-1:0]                   done_port;
-    logic       [CTX_PER_PORT-1:0]                   done_ack_port;
-    logic       [       BANKS-1:0][CTX_PER_PORT-1:0] match_port;
+    logic        [CTX_PER_PORT-1:0]                   bind_port;
+    logic        [CTX_PER_PORT-1:0]                   crc_port;
+    logic        [CTX_PER_PORT-1:0]                   free_port;
+    logic        [CTX_PER_PORT-1:0]                   busy_port;
+    slot_t       [CTX_PER_PORT-1:0]                   slot_port;
+    gen_t        [CTX_PER_PORT-1:0]                   gen_port;
+    dtype_e      [CTX_PER_PORT-1:0]                   dtype_port;
+    elem_count_t [CTX_PER_PORT-1:0]                   count_port;
+    logic        [CTX_PER_PORT-1:0]                   want_port;
+    logic        [CTX_PER_PORT-1:0]                   late_valid_port;
+    flags_t      [CTX_PER_PORT-1:0]                   late_flags_port;
+    logic        [CTX_PER_PORT-1:0]                   late_busy_port;
+    logic        [CTX_PER_PORT-1:0]                   done_req_port;
+    send_done_t  [CTX_PER_PORT-1:0]                   done_port;
+    logic        [CTX_PER_PORT-1:0]                   done_ack_port;
+    logic        [       BANKS-1:0][CTX_PER_PORT-1:0] match_port;
 
     for (genvar sel = 0; sel < CTX_PER_PORT; sel++) begin : g_sel
       localparam int Ctx = sel * PORTS + port;
 
-      assign bind_port[sel]     = bind_valid[Ctx];
-      assign crc_port[sel]      = crc_valid[Ctx];
-      assign ctx_free[Ctx]      = free_port[sel];
-      assign ctx_busy[Ctx]      = busy_port[sel];
-      assign ctx_slot[Ctx]      = slot_port[sel];
-      assign ctx_gen[Ctx]       = gen_port[sel];
-      assign ctx_dtype[Ctx]     = dtype_port[sel];
-      assign ctx_count[Ctx]     = count_port[sel];
-      assign ctx_want[Ctx]      = want_port[sel];
+      assign bind_port[sel]       = bind_valid[Ctx];
+      assign crc_port[sel]        = crc_valid[Ctx];
+      assign ctx_free[Ctx]        = free_port[sel];
+      assign ctx_busy[Ctx]        = busy_port[sel];
+      assign ctx_slot[Ctx]        = slot_port[sel];
+      assign ctx_gen[Ctx]         = gen_port[sel];
+      assign ctx_dtype[Ctx]       = dtype_port[sel];
+      assign ctx_count[Ctx]       = count_port[sel];
+      assign ctx_want[Ctx]        = want_port[sel];
       assign late_valid_port[sel] = late_valid[Ctx];
       assign late_flags_port[sel] = late_flags[Ctx];
       assign late_busy_port[sel]  = late_busy[Ctx];
-      assign ctx_done_req[Ctx]  = done_req_port[sel];
-      assign ctx_done[Ctx]      = done_port[sel];
-      assign done_ack_port[sel] = ctx_done_ack[Ctx];
+      assign ctx_done_req[Ctx]    = done_req_port[sel];
+      assign ctx_done[Ctx]        = done_port[sel];
+      assign done_ack_port[sel]   = ctx_done_ack[Ctx];
 
       for (genvar bank = 0; bank < BANKS; bank++) begin : g_match
         assign match_port[bank][sel] = evt_match_r[bank][Ctx];

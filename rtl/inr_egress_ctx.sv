@@ -103,8 +103,7 @@ module inr_egress_ctx
       BEAT_COUNT_W'(bind_rem != '0);
   assign bind_size = size_log2(i_bind_req);
   assign bind_quarter = 2'd1 + 2'((bind_beats - 1'b1) << bind_size);
-  assign bind_end = 9'({bind_quarter, 5'd0}) +
-      (9'({bind_rem == '0, bind_rem}) << bind_size);
+  assign bind_end = 9'({bind_quarter, 5'd0}) + (9'({bind_rem == '0, bind_rem}) << bind_size);
 
   always_ff @(posedge i_clk) begin
     if (i_bind_valid) begin

@@ -8,10 +8,10 @@ module inr_egress_flags
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                     i_valid,
-    input dtype_e                   i_dtype,
-    input logic   [      LANES-1:0] i_lanes,
-    input lanes_t                   i_data,
+    input logic                       i_valid,
+    input dtype_e                     i_dtype,
+    input logic   [        LANES-1:0] i_lanes,
+    input lanes_t                     i_data,
     input logic   [SEND_CONTEXTS-1:0] i_match,
     input logic   [SEND_CONTEXTS-1:0] i_bind,
 

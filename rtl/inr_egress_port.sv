@@ -14,20 +14,20 @@ module inr_egress_port
     input logic i_rst_n,
 
     // Binding
-    input  logic      [  CTX_PER_PORT-1:0] i_bind_valid,
-    input  send_req_t                      i_bind_req,
-    input  logic                           i_bind_late,
-    input  logic      [BEATS_PER_SLOT-1:0] i_bind_known,
-    input  flags_t                         i_bind_flags,
-    input  logic      [  CTX_PER_PORT-1:0] i_crc_valid,
-    input  logic      [         CRC_W-1:0] i_crc,
-    output logic      [  CTX_PER_PORT-1:0] o_ctx_free,
-    output logic      [  CTX_PER_PORT-1:0] o_ctx_busy,
-    output slot_t     [  CTX_PER_PORT-1:0] o_ctx_slot,
-    output gen_t      [  CTX_PER_PORT-1:0] o_ctx_gen,
-    output dtype_e    [  CTX_PER_PORT-1:0] o_ctx_dtype,
-    output elem_count_t [CTX_PER_PORT-1:0] o_ctx_count,
-    output logic      [  CTX_PER_PORT-1:0] o_ctx_want,
+    input  logic        [  CTX_PER_PORT-1:0] i_bind_valid,
+    input  send_req_t                        i_bind_req,
+    input  logic                             i_bind_late,
+    input  logic        [BEATS_PER_SLOT-1:0] i_bind_known,
+    input  flags_t                           i_bind_flags,
+    input  logic        [  CTX_PER_PORT-1:0] i_crc_valid,
+    input  logic        [         CRC_W-1:0] i_crc,
+    output logic        [  CTX_PER_PORT-1:0] o_ctx_free,
+    output logic        [  CTX_PER_PORT-1:0] o_ctx_busy,
+    output slot_t       [  CTX_PER_PORT-1:0] o_ctx_slot,
+    output gen_t        [  CTX_PER_PORT-1:0] o_ctx_gen,
+    output dtype_e      [  CTX_PER_PORT-1:0] o_ctx_dtype,
+    output elem_count_t [  CTX_PER_PORT-1:0] o_ctx_count,
+    output logic        [  CTX_PER_PORT-1:0] o_ctx_want,
 
     // Narrowing flags of final beats
     input logic   [CTX_PER_PORT-1:0] i_late_valid,
@@ -184,13 +184,13 @@ module inr_egress_port
         .o_done           (o_done[sel])
     );
 
-    assign o_ctx_busy[sel] = ctx_state[sel] != CTX_IDLE;
-    assign o_ctx_slot[sel] = ctx_req[sel].slot;
-    assign o_ctx_gen[sel]  = ctx_req[sel].gen;
+    assign o_ctx_busy[sel]  = ctx_state[sel] != CTX_IDLE;
+    assign o_ctx_slot[sel]  = ctx_req[sel].slot;
+    assign o_ctx_gen[sel]   = ctx_req[sel].gen;
     assign o_ctx_dtype[sel] = ctx_req[sel].dtype;
     assign o_ctx_count[sel] = ctx_req[sel].elem_count;
-    assign o_ctx_want[sel] = ctx_state[sel] == CTX_WAIT && narrow_root(ctx_req[sel]);
-    assign o_done_req[sel] = ctx_state[sel] == CTX_FINISH;
+    assign o_ctx_want[sel]  = ctx_state[sel] == CTX_WAIT && narrow_root(ctx_req[sel]);
+    assign o_done_req[sel]  = ctx_state[sel] == CTX_FINISH;
   end
 
   // ============================================================================
@@ -698,22 +698,27 @@ module inr_egress_port
   // Each item places its slot beat at its quarter, after the quarters already
   // held, and an item that completes an output beat pushes it. Quarters past
   // the output beat are held for the next one.
-  item_t                                       pack_item;
-  logic                                        pack_valid;
-  logic                                        pack_narrow;
-  logic      [                          2:0] pack_span;
-  logic      [        AXIS_DATA_W-1:0]       chunk;
-  logic      [   2*QUARTERS-1:0][QUARTER_W-1:0] window;
-  logic      [     QUARTERS-1:0][QUARTER_W-1:0] base;
-  logic      [     QUARTERS-1:0][QUARTER_W-1:0] hold_r;
-  logic                                        discard_r;
-  logic                                        discard;
-  out_beat_t                                   out_beat;
+  item_t                                      pack_item;
+  logic                                       pack_valid;
+  logic                                       pack_narrow;
+  logic      [            2:0]                pack_span;
+  logic      [AXIS_DATA_W-1:0]                chunk;
+  logic      [ 2*QUARTERS-1:0][QUARTER_W-1:0] window;
+  logic      [   QUARTERS-1:0][QUARTER_W-1:0] base;
+  logic      [   QUARTERS-1:0][QUARTER_W-1:0] hold_r;
+  logic                                       discard_r;
+  logic                                       discard;
+  out_beat_t                                  out_beat;
 
   assign pack_narrow = narrow_valid_r[1];
   assign pack_valid = (s1_valid_r && !s1_narrow_r) || pack_narrow;
-  assign pack_item = pack_narrow ? narrow_item_r[1] :
-      '{s1_token_r, s1_last_r, s1_poison_r, s1_emit_r, s1_quarter_r};
+  assign pack_item = pack_narrow ? narrow_item_r[1] : '{
+          s1_token_r,
+          s1_last_r,
+          s1_poison_r,
+          s1_emit_r,
+          s1_quarter_r
+      };
 
   always_comb begin
     chunk = s1_data_r;
