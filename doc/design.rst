@@ -283,11 +283,11 @@ output beat every second cycle and an 8-bit packet every fourth.
 
 Downward packets of the narrow types pass through a two-stage
 ``inr_alu_narrow`` between beat select and packing. Upward packets and the
-wide types bypass it, so the header of an upward partial still leaves five
-cycles after its request. A packet or control beat that follows narrow beats
-waits until they have left the narrowing stages, because the shorter path
-would overtake them. Credits count the output beats that the beats in flight
-will push, so the four-entry output queue sustains one slot beat per cycle.
+wide types bypass it, so the latency of an upward partial is unchanged. A
+packet or control beat that follows narrow beats waits until they have left
+the narrowing stages, because the shorter path would overtake them. Credits
+count the output beats that the beats in flight will push, so the four-entry
+output queue sustains one slot beat per cycle.
 
 Header flags
 ------------
