@@ -284,22 +284,22 @@ module inr_egress
   // A root multicast in a narrow type sends its header first, so the flags of
   // narrowing its result are gathered from the final-beat events and probe
   // responses while it waits, two cycles after each.
-  logic   [BANKS-1:0]                    nf_evt_valid;
-  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] nf_evt_match;
-  dtype_e [BANKS-1:0]                    nf_evt_dtype;
-  logic   [BANKS-1:0][        LANES-1:0] nf_evt_lanes;
-  logic   [BANKS-1:0]                    nf_evt_valid_r;
-  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] nf_evt_match_r;
-  dtype_e [BANKS-1:0]                    nf_evt_dtype_r;
-  logic   [BANKS-1:0][        LANES-1:0] nf_evt_lanes_r;
-  logic   [BANKS-1:0]                    nf_rsp_valid;
-  dtype_e [BANKS-1:0]                    nf_rsp_dtype;
-  logic   [BANKS-1:0][        LANES-1:0] nf_rsp_lanes;
-  logic   [BANKS-1:0]                    nf_rsp_valid_r;
-  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] nf_rsp_match_r;
-  dtype_e [BANKS-1:0]                    nf_rsp_dtype_r;
-  logic   [BANKS-1:0][        LANES-1:0] nf_rsp_lanes_r;
-  lanes_t [BANKS-1:0]                    nf_rsp_data_r;
+  logic   [BANKS-1:0]                    narrow_evt_valid;
+  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] narrow_evt_match;
+  dtype_e [BANKS-1:0]                    narrow_evt_dtype;
+  logic   [BANKS-1:0][        LANES-1:0] narrow_evt_lanes;
+  logic   [BANKS-1:0]                    narrow_evt_valid_r;
+  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] narrow_evt_match_r;
+  dtype_e [BANKS-1:0]                    narrow_evt_dtype_r;
+  logic   [BANKS-1:0][        LANES-1:0] narrow_evt_lanes_r;
+  logic   [BANKS-1:0]                    narrow_rsp_valid;
+  dtype_e [BANKS-1:0]                    narrow_rsp_dtype;
+  logic   [BANKS-1:0][        LANES-1:0] narrow_rsp_lanes;
+  logic   [BANKS-1:0]                    narrow_rsp_valid_r;
+  logic   [BANKS-1:0][SEND_CONTEXTS-1:0] narrow_rsp_match_r;
+  dtype_e [BANKS-1:0]                    narrow_rsp_dtype_r;
+  logic   [BANKS-1:0][        LANES-1:0] narrow_rsp_lanes_r;
+  lanes_t [BANKS-1:0]                    narrow_rsp_data_r;
 
   // Lanes of a beat inside the element count
   function automatic logic [LANES-1:0] lanes_in(input beat_idx_t beat, input elem_count_t count);
@@ -315,84 +315,84 @@ module inr_egress
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       elem_count_t count;
-      nf_evt_match[bank] = evt_match[bank] & ctx_want;
-      if (bind_hit[bank] && narrow_root(bind_req)) nf_evt_match[bank] |= bind_valid;
-      nf_evt_valid[bank] = |nf_evt_match[bank];
-      nf_evt_dtype[bank] = bind_req.dtype;
-      count              = bind_req.elem_count;
+      narrow_evt_match[bank] = evt_match[bank] & ctx_want;
+      if (bind_hit[bank] && narrow_root(bind_req)) narrow_evt_match[bank] |= bind_valid;
+      narrow_evt_valid[bank] = |narrow_evt_match[bank];
+      narrow_evt_dtype[bank] = bind_req.dtype;
+      count                  = bind_req.elem_count;
       for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
         if (evt_match[bank][ctx] && ctx_want[ctx]) begin
-          nf_evt_dtype[bank] = ctx_dtype[ctx];
-          count              = ctx_count[ctx];
+          narrow_evt_dtype[bank] = ctx_dtype[ctx];
+          count                  = ctx_count[ctx];
         end
       end
-      nf_evt_lanes[bank] = lanes_in(i_final[bank].beat, count);
+      narrow_evt_lanes[bank] = lanes_in(i_final[bank].beat, count);
     end
   end
 
   // The response tag is the context number
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      nf_rsp_valid[bank] = i_rsp_valid[bank] && i_rsp[bank].final_beat && ctx_want[i_rsp[bank].tag];
-      nf_rsp_dtype[bank] = ctx_dtype[i_rsp[bank].tag];
-      nf_rsp_lanes[bank] = lanes_in(i_rsp[bank].beat, ctx_count[i_rsp[bank].tag]);
+      narrow_rsp_valid[bank] = i_rsp_valid[bank] && i_rsp[bank].final_beat && ctx_want[i_rsp[bank].tag];
+      narrow_rsp_dtype[bank] = ctx_dtype[i_rsp[bank].tag];
+      narrow_rsp_lanes[bank] = lanes_in(i_rsp[bank].beat, ctx_count[i_rsp[bank].tag]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      nf_evt_valid_r <= '0;
-      nf_rsp_valid_r <= '0;
+      narrow_evt_valid_r <= '0;
+      narrow_rsp_valid_r <= '0;
     end else begin
-      nf_evt_valid_r <= nf_evt_valid;
-      nf_rsp_valid_r <= nf_rsp_valid;
+      narrow_evt_valid_r <= narrow_evt_valid;
+      narrow_rsp_valid_r <= narrow_rsp_valid;
     end
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (nf_evt_valid[bank]) begin
-        nf_evt_match_r[bank] <= nf_evt_match[bank];
-        nf_evt_dtype_r[bank] <= nf_evt_dtype[bank];
-        nf_evt_lanes_r[bank] <= nf_evt_lanes[bank];
+      if (narrow_evt_valid[bank]) begin
+        narrow_evt_match_r[bank] <= narrow_evt_match[bank];
+        narrow_evt_dtype_r[bank] <= narrow_evt_dtype[bank];
+        narrow_evt_lanes_r[bank] <= narrow_evt_lanes[bank];
       end
-      if (nf_rsp_valid[bank]) begin
-        nf_rsp_match_r[bank] <= SEND_CONTEXTS'(1) << i_rsp[bank].tag;
-        nf_rsp_dtype_r[bank] <= nf_rsp_dtype[bank];
-        nf_rsp_lanes_r[bank] <= nf_rsp_lanes[bank];
-        nf_rsp_data_r[bank]  <= i_rsp[bank].data;
+      if (narrow_rsp_valid[bank]) begin
+        narrow_rsp_match_r[bank] <= SEND_CONTEXTS'(1) << i_rsp[bank].tag;
+        narrow_rsp_dtype_r[bank] <= narrow_rsp_dtype[bank];
+        narrow_rsp_lanes_r[bank] <= narrow_rsp_lanes[bank];
+        narrow_rsp_data_r[bank]  <= i_rsp[bank].data;
       end
     end
   end
 
-  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] nf_match;
-  flags_t [2*BANKS-1:0]                    nf_flags;
-  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] nf_busy;
+  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] narrow_match;
+  flags_t [2*BANKS-1:0]                    narrow_flags;
+  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] narrow_busy;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_flags
     inr_egress_flags u_evt_flags (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(nf_evt_valid_r[bank]),
-        .i_dtype(nf_evt_dtype_r[bank]),
-        .i_lanes(nf_evt_lanes_r[bank]),
+        .i_valid(narrow_evt_valid_r[bank]),
+        .i_dtype(narrow_evt_dtype_r[bank]),
+        .i_lanes(narrow_evt_lanes_r[bank]),
         .i_data (evt_r[bank].data),
-        .i_match(nf_evt_valid_r[bank] ? nf_evt_match_r[bank] : '0),
+        .i_match(narrow_evt_valid_r[bank] ? narrow_evt_match_r[bank] : '0),
         .i_bind (bind_valid),
-        .o_match(nf_match[bank]),
-        .o_flags(nf_flags[bank]),
-        .o_busy (nf_busy[bank])
+        .o_match(narrow_match[bank]),
+        .o_flags(narrow_flags[bank]),
+        .o_busy (narrow_busy[bank])
     );
 
     inr_egress_flags u_rsp_flags (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(nf_rsp_valid_r[bank]),
-        .i_dtype(nf_rsp_dtype_r[bank]),
-        .i_lanes(nf_rsp_lanes_r[bank]),
-        .i_data (nf_rsp_data_r[bank]),
-        .i_match(nf_rsp_valid_r[bank] ? nf_rsp_match_r[bank] : '0),
+        .i_valid(narrow_rsp_valid_r[bank]),
+        .i_dtype(narrow_rsp_dtype_r[bank]),
+        .i_lanes(narrow_rsp_lanes_r[bank]),
+        .i_data (narrow_rsp_data_r[bank]),
+        .i_match(narrow_rsp_valid_r[bank] ? narrow_rsp_match_r[bank] : '0),
         .i_bind (bind_valid),
-        .o_match(nf_match[BANKS+bank]),
-        .o_flags(nf_flags[BANKS+bank]),
-        .o_busy (nf_busy[BANKS+bank])
+        .o_match(narrow_match[BANKS+bank]),
+        .o_flags(narrow_flags[BANKS+bank]),
+        .o_busy (narrow_busy[BANKS+bank])
     );
   end
 
@@ -401,11 +401,11 @@ module inr_egress
     late_flags = '0;
     late_busy  = '0;
     for (int source = 0; source < 2 * BANKS; source++) begin
-      late_busy = late_busy | nf_busy[source];
+      late_busy = late_busy | narrow_busy[source];
       for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
-        if (nf_match[source][ctx]) begin
+        if (narrow_match[source][ctx]) begin
           late_valid[ctx] = 1'b1;
-          late_flags[ctx] = late_flags[ctx] | nf_flags[source];
+          late_flags[ctx] = late_flags[ctx] | narrow_flags[source];
         end
       end
     end
