@@ -388,6 +388,12 @@ module inr_track
   a_alloc_or_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(last_r.alloc && last_r.free_valid));
 
+  // Every allocation arms its slot's deadline in the same write-back
+  a_alloc_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_valid && o_op.alloc |-> o_arm_valid && !o_arm.per_group && !o_arm.disarm
+      && o_arm.slot == o_op.slot && o_arm.gen == o_op.gen);
+
   a_unreserved_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unreserved_r <= quota_t'(SLOTS));
 `endif

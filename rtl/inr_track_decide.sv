@@ -892,6 +892,18 @@ module inr_track_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && exists |-> group_context.entries[group_context.base[WINDOW_W-1:0]].state != ENTRY_RELEASED);
 
+  // A retry asks only children that have not contributed, and spends budget
+  // that is there
+  a_request_missing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && incoming.kind == EVT_TIMER && out.ctrl_valid && !out.ctrl_abort
+      |-> out.ctrl.pkt.dest != '0 && (out.ctrl.pkt.dest & track.bitmap) == '0);
+
+  a_budget_spent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && incoming.kind == EVT_TIMER && next_track.retries_left != track.retries_left
+      |-> track.retries_left != '0 && next_track.retries_left == track.retries_left - 1'b1);
+
   a_release_holds_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && free_entry |-> !free_prev4);
 `endif
