@@ -223,6 +223,7 @@ package inr_pkg;
     send_ctx_t tag;
     beat_idx_t beat;
     logic      final_beat;
+    logic      stored;
     logic      poison;
     flags_t    flags;
     lanes_t    data;
@@ -307,7 +308,9 @@ package inr_pkg;
     CMD_QUERY   = 2'd3
   } cmd_kind_e;
 
+  // base sits at the top, so a packing without it leaves it zero
   typedef struct packed {
+    seq_t            base;
     cmd_kind_e       kind;
     group_t          group;
     rank_mask_t      children;

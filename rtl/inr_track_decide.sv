@@ -164,7 +164,7 @@ module inr_track_decide
   assign advance   = same_group ? i_last.ctx.base[3:0] - i_in.ctx.base[3:0] : 4'd0;
 
   always_comb begin
-    if (created_now) older = incoming.seq[SEQ_W-1];
+    if (created_now) older = i_in.older_create;
     else
       older = i_in.dist_window || (i_in.dist_older && !(i_in.dist_far && i_in.dist_low < advance));
     older = older && !in_window;
@@ -620,6 +620,7 @@ module inr_track_decide
               next_context.op = incoming.op;
               next_context.quota = incoming.quota;
               next_context.own_left = incoming.quota;
+              next_context.base = incoming.seq;
               unreserved = unreserved - incoming.quota;
               out.created = 1'b1;
             end
