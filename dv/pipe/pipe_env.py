@@ -314,11 +314,9 @@ class PipeBench:
             if granted != expected:
                 self.error(f"granted {granted}, expected {expected}")
 
-        owed = len(self.model.checks)
         if check and self.model.checks:
             gid = self.model.checks.popleft()
             self.check_due.popleft()
-            owed -= 1
             if value(dut.o_check_group) != gid:
                 self.error(f"group check for {value(dut.o_check_group)}, expected {gid}")
             self.apply(self.model.check(gid))
@@ -347,9 +345,7 @@ class PipeBench:
             self.apply(out, port)
 
         # A check enters its queue when the event that owes it is written back
-        while len(self.model.checks) > owed:
-            owed += 1
-            self.check_due.append(self.cycle + CHECK_DELAY)
+        self.owe_checks()
 
         if driven.get("i_trunc_valid", 0):
             ready = value(dut.o_trunc_ready)
@@ -358,6 +354,15 @@ class PipeBench:
                     self.trunc_queue[port].popleft()
 
         self.check_outputs()
+
+        # A bench that swaps in another outcome of a decision may owe more
+        self.owe_checks()
+
+    def owe_checks(self):
+        while len(self.check_due) < len(self.model.checks):
+            self.check_due.append(self.cycle + CHECK_DELAY)
+        while len(self.check_due) > len(self.model.checks):
+            self.check_due.pop()
 
     def check_round_robin(self, port, valid):
         last = getattr(self, "last_hdr_port", PORTS - 1)

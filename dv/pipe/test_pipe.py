@@ -738,6 +738,7 @@ async def test_random_traffic(dut):
 
     for gid in rng.sample(range(1024), 12):
         create(gid)
+    bench.set_retries(rng.choice((0, 1, 2, 3, 7)))
     await bench.settle()
 
     for _ in range(3000):
@@ -787,6 +788,12 @@ async def test_random_traffic(dut):
                     bench.expire_retention(*key)
             if gid in bench.group_armed and rng.random() < 0.5:
                 bench.expire_group(gid)
+
+            # Retry and abort deadlines, also of operations long gone
+            for key in list(bench.deadline_armed):
+                if key[0] == gid and rng.random() < 0.3:
+                    kind = m.TIMER_ABORT if rng.random() < 0.15 else m.TIMER_RETRY
+                    bench.expire_deadline(*key, kind)
         elif choice < 0.88:
             # Banks and ingresses see a slot only after its first decision
             operations = [(slot, operation.gen) for slot, operation in bench.model.ops.items()
