@@ -317,9 +317,10 @@ ABORTED and are ignored. A destroy leaves open operations armed, because they
 must still finish or abort within the retry bound before the closed period
 can start.
 
-The new work shares the slot and generation compare of the retention event,
-so the only addition to the P5 loop is the decrement of the budget. The
-request's bitmap and the resend fields feed only the write-back registers.
+Retry and abort events share the slot and generation compare of the
+retention event, so the budget decrement is their only logic in the P5 loop.
+The request's bitmap and the resend fields feed only the write-back
+registers.
 
 Slot return
 -----------
