@@ -4,13 +4,14 @@
 
 import copy
 import os
+from collections import deque
 from dataclasses import dataclass
 
 import cocotb
 
 import pipe_fields as f
 import pipe_model as m
-from pipe_env import BANKS, PORTS, PipeBench
+from pipe_env import BANKS, CHECK_DELAY, PORTS, PipeBench
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -38,6 +39,8 @@ class Fork:
     out: m.Outputs
     alt: m.PipeModel
     alt_out: m.Outputs
+    checks: int
+    alt_checks: int
 
 
 class AllocModel(m.PipeModel):
@@ -49,8 +52,8 @@ class AllocModel(m.PipeModel):
     decision shows.
     """
 
-    def __init__(self, ctrl_room, bench):
-        super().__init__(ctrl_room)
+    def __init__(self, ctrl_room, retries, bench):
+        super().__init__(ctrl_room, retries)
         self.bench = bench
         self.race_slot = None
 
@@ -59,13 +62,15 @@ class AllocModel(m.PipeModel):
         operation = self.ops.get(slot) if slot is not None else None
         if operation is not None and operation.detached and not operation.sends \
                 and not self.free_list:
+            owed = len(self.checks)
             alt = copy.deepcopy(self, {id(self.bench): self.bench})
             alt.race_slot = None
             alt.free_returned(slot)
             alt_out = m.PipeModel.header(alt, hdr)
             out = m.PipeModel.header(self, hdr)
             if alt_out.alloc is not None and out.alloc is None:
-                self.bench.forks.append(Fork(self.bench.cycle, out, alt, alt_out))
+                self.bench.forks.append(Fork(self.bench.cycle, out, alt, alt_out,
+                                             len(self.checks) - owed, len(alt.checks) - owed))
             return out
         return super().header(hdr)
 
@@ -92,7 +97,7 @@ class AllocBench(PipeBench):
 
     def clear(self):
         super().clear()
-        self.model = AllocModel(self.ctrl_room, self)
+        self.model = AllocModel(self.ctrl_room, self.retries, self)
 
     def compare(self, name, queue, got):
         if name.startswith("decision") and queue:
@@ -132,6 +137,14 @@ class AllocBench(PipeBench):
         self.expect_ctrl.extend(items)
         self.model_counts.subtract(out.counts)
         self.model_counts.update(alt_out.counts)
+
+        # Group checks that the header owes, due a fixed time after its grant
+        due = fork.cycle + CHECK_DELAY
+        for _ in range(fork.checks):
+            self.check_due.remove(due)
+        for _ in range(fork.alt_checks):
+            self.check_due.append(due)
+        self.check_due = deque(sorted(self.check_due))
 
     # --------------------------------------------------------------------------
     # Spare operations, each in its own window entry of a two-child root group
@@ -260,6 +273,7 @@ async def test_alloc_meets_release(dut):
     await bench.settle()
 
     seq = 0
+    spare_group = 900
     offsets = list(range(0, 26))
     outcome = {}
     for offset in offsets:
@@ -269,8 +283,12 @@ async def test_alloc_meets_release(dut):
         assert bench.model.group(root).entries[seq % m.WINDOW].state == m.RETAIN
         assert bench.free_count() == 0
         slot, _ = bench.slot_of(root, seq)
-        await bench.create_spares(1)
-        gid, op_seq = bench.fresh_op()
+
+        # A new group per trial, so the operation opens at its base
+        gid, op_seq = spare_group, 0
+        bench.create(gid, mask(0, 1), root=True)
+        await bench.settle()
+        spare_group += 1
 
         # Release the slot by its retention expiry, and offer a new operation
         bench.model.race_slot = slot
