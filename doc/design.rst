@@ -240,40 +240,10 @@ P6     inr_track   Write-back of both tables, outputs
 A header's decision reaches its ingress six cycles after the header's
 handshake. Allocation and the quota decision are made at P5, where the state
 is final. Timer events are granted only when the control queue has room for
-everything that the events in flight may emit. A create command carries the
-window base from GRP_BASE in the event's sequence field, and the new context
-has that base with every entry IDLE.
-
-Slot allocation
----------------
-
-The free list is a ring of 512 entries in RAM, filled with slots 0 to 511 by
-the initialization sweep, and its first six free entries are prefetched into
-flops. An allocation at P5 pops the head of the prefetch one cycle later, in
-the write-back stage P6.
-
-Three candidates are read at P3, two cycles before the decision, so every
-slot taken by an event ahead of the reader must be passed over on the way.
-The takers and the stage that leaves each one out are listed in the following
-table.
-
-=====  =================================================  ====================
-Stage  Left out                                           Taker
-=====  =================================================  ====================
-P3     The slot popped in the same cycle                  Event in P6
-P4     The first remaining candidate, if that event       Event in P6, which is
-       allocated                                          in P7 at the decision
-P5     The first remaining candidate, if that event       Event in P6
-       allocated
-=====  =================================================  ====================
-
-Each step is a one-place shift selected by an allocation flag that is
-registered ahead of the stage, so no search enters the P5 loop. The candidates never hold a slot that has
-an owner or waits in the return queue, which an assertion in inr_slot checks
-at every allocation and for every valid candidate.
-
 everything that the events in flight may emit. A retry event needs one entry
-beyond the abort reserve and an abort event needs two.
+beyond the abort reserve and an abort event needs two. A create command
+carries the window base from GRP_BASE in the event's sequence field, and the
+new context has that base with every entry IDLE.
 
 Retries and aborts
 ------------------
@@ -320,6 +290,35 @@ can start.
 The new work shares the slot and generation compare of the retention event,
 so the only addition to the P5 loop is the decrement of the budget. The
 request's bitmap and the resend fields feed only the write-back registers.
+
+Slot allocation
+---------------
+
+The free list is a ring of 512 entries in RAM, filled with slots 0 to 511 by
+the initialization sweep, and its first six free entries are prefetched into
+flops. An allocation at P5 pops the head of the prefetch one cycle later, in
+the write-back stage P6.
+
+Three candidates are read at P3, two cycles before the decision, so every
+slot taken by an event ahead of the reader must be passed over on the way.
+The takers and the stage that leaves each one out are listed in the following
+table.
+
+=====  =================================================  ====================
+Stage  Left out                                           Taker
+=====  =================================================  ====================
+P3     The slot popped in the same cycle                  Event in P6
+P4     The first remaining candidate, if that event       Event in P6, which is
+       allocated                                          in P7 at the decision
+P5     The first remaining candidate, if that event       Event in P6
+       allocated
+=====  =================================================  ====================
+
+Each step is a one-place shift selected by an allocation flag that is
+registered ahead of the stage, so no search enters the P5 loop. The
+candidates never hold a slot that has an owner or waits in the return queue,
+which an assertion in inr_slot checks at every allocation and for every valid
+candidate.
 
 Slot return
 -----------
@@ -384,6 +383,19 @@ live deadline. The group wheel has a 1,024-entry RAM and never re-arms.
 Deadlines are compared with a free-running 32-bit cycle counter in serial
 arithmetic, and the two wheels alternate when both fire.
 
+A slot holds one deadline at a time, so an operation's retry and abort
+deadlines form one chain. The re-arm RAM stores a two-bit round with each
+re-armed deadline. Rounds 0 to 2 fire as retry events and re-arm at the
+previous deadline plus TIMEOUT. Round 3 fires as an abort event and disarms
+the slot, so the abort falls four timeouts after the arm when TIMEOUT is
+unchanged. An abort armed directly (RETRIES = 0) uses a delay of four times
+TIMEOUT.
+
+A due entry that cannot fire because the event register is still held makes
+the wheel rewind to that entry and read it again. The wheel therefore waits
+while the event pipeline takes no timer events, and no deadline is passed
+over. The assertion a_due_held checks the rewind.
+
 Register File and Faults
 ========================
 
@@ -402,22 +414,16 @@ The fault queue holds 64 records in flops. A record from the event pipeline
 goes first, and the ingresses are served round robin in the cycles without
 one. A record of either source that meets a full queue is taken and lost,
 and FAULT_OVERFLOW counts it, so an ingress never waits on a full queue. A
-record and a pop in the same cycle both take effect. ``o_irq`` is registered
-and is high from the cycle after the queue holds a record with IRQ_ENABLE set
-until the cycle after the last record is popped or the enable is cleared.
+record and a pop in the same cycle both take effect.
 
-A slot holds one deadline at a time, so an operation's retry and abort
-deadlines form one chain. The re-arm RAM stores a two-bit round with each
-re-armed deadline. Rounds 0 to 2 fire as retry events and re-arm at the
-previous deadline plus TIMEOUT. Round 3 fires as an abort event and disarms
-the slot, so the abort falls four timeouts after the arm when TIMEOUT is
-unchanged. An abort armed directly (RETRIES = 0) uses a delay of four times
-TIMEOUT.
+Each counter adds the pulses of one cycle from every source, registered once
+before the add. REPLAYS and RESENDS count the replays and resends that the
+egress takes, because the pipeline decides a send before the egress knows
+whether a context is free. One that is dropped counts only in SEND_DROPPED.
 
-A due entry that cannot fire because the event register is still held makes
-the wheel rewind to that entry and read it again. The wheel therefore waits
-while the event pipeline takes no timer events, and no deadline is passed
-over. The assertion a_due_held checks the rewind.
+``o_irq`` is registered and is high from the cycle after the queue holds a
+record with IRQ_ENABLE set until the cycle after the last record is popped or
+the enable is cleared.
 
 Memories
 ========

@@ -519,6 +519,8 @@ module inr_egress
     if (!i_rst_n) begin
       o_count <= '0;
     end else begin
+      o_count.replay       <= i_send_valid && i_send.kind == SEND_REPLAY && !send_drop;
+      o_count.resend       <= i_send_valid && i_send.kind == SEND_RESEND && !send_drop;
       o_count.send_dropped <= send_drop;
       o_count.discard      <= done_any && ctx_done[done_winner].poisoned;
     end

@@ -95,12 +95,14 @@ module inr_fault_counters
     step_nxt[CNT_DUPLICATES]     = STEP_W'(i_pipe_count.duplicate);
     step_nxt[CNT_CTRL_DROPPED]   = STEP_W'(i_pipe_count.ctrl_dropped);
     step_nxt[CNT_UNEXPECTED]     = STEP_W'(i_pipe_count.unexpected);
-    step_nxt[CNT_REPLAYS]        = STEP_W'(i_pipe_count.replay);
     step_nxt[CNT_ABORTS]         = STEP_W'(i_pipe_count.aborted);
     step_nxt[CNT_RETX_REQUESTS]  = STEP_W'(i_pipe_count.retx_request);
-    step_nxt[CNT_RESENDS]        = STEP_W'(i_pipe_count.resend);
 
-    // Egress
+    // Egress. Replays and resends count when the egress takes them, not when
+    // the pipeline decides them, because one may be dropped for want of a
+    // send context.
+    step_nxt[CNT_REPLAYS]        = STEP_W'(i_egress_count.replay);
+    step_nxt[CNT_RESENDS]        = STEP_W'(i_egress_count.resend);
     step_nxt[CNT_SEND_DROPPED]   = STEP_W'(i_egress_count.send_dropped);
     step_nxt[CNT_DISCARDS]       = STEP_W'(i_egress_count.discard);
   end

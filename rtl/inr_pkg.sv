@@ -428,7 +428,10 @@ package inr_pkg;
     logic resend;
   } pipe_count_t;
 
+  // replay and resend mark the sends of those kinds that the egress takes
   typedef struct packed {
+    logic replay;
+    logic resend;
     logic send_dropped;
     logic discard;
   } egress_count_t;

@@ -23,7 +23,7 @@ BANK_PULSES = ("corrected", "uncorrectable", "stale_beat")
 PIPE_PULSES = ("membership", "dtype", "op", "count_mismatch", "nack_no_slot", "nack_window",
                "nack_stale", "duplicate", "ctrl_dropped", "unexpected", "replay", "abort",
                "retx_request", "resend")
-EGRESS_PULSES = ("send_dropped", "discard")
+EGRESS_PULSES = ("replay", "resend", "send_dropped", "discard")
 
 # Counter names in index order, and the pulses each one counts
 COUNTERS = (
@@ -46,10 +46,10 @@ COUNTERS = (
     ("DUPLICATES", (("pipe", "duplicate"),)),
     ("CTRL_DROPPED", (("pipe", "ctrl_dropped"),)),
     ("UNEXPECTED", (("pipe", "unexpected"),)),
-    ("REPLAYS", (("pipe", "replay"),)),
+    ("REPLAYS", (("egress", "replay"),)),
     ("ABORTS", (("pipe", "abort"),)),
     ("RETX_REQUESTS", (("pipe", "retx_request"),)),
-    ("RESENDS", (("pipe", "resend"),)),
+    ("RESENDS", (("egress", "resend"),)),
     ("SEND_DROPPED", (("egress", "send_dropped"),)),
     ("DISCARDS", (("egress", "discard"),)),
 )
