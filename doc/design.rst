@@ -132,6 +132,11 @@ The Hsiao columns of the data bits are the odd-weight vectors of weight three
 or more, in order of weight and then value. The check bits take the unit
 columns.
 
+The words are placed in a grid of 32 rows by 19 columns of 128x64 macros.
+Word w = {slot, beat[4:2]} is line w mod 128 of macro row w / 128, and bit b
+of the word is bit b mod 64 of macro column b / 64. The upper 44 bits of the
+last column are pad.
+
 Beat-valid bits (one flop per word) and the generation of every slot are kept
 in flops. A free clears the slot's eight valid bits in each bank and loads
 the new generation one cycle after ``i_free``. A read of a word whose valid

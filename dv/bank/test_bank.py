@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import bench
-from env.memory import AccumulatorRam
+from env.memory import AccumulatorRam, check_bit, data_bit, meta_bit
 from bank_model import (
     BEAT_META, FINAL_EVT, FINAL_BIT, LANES, META_CHECK_LSB, META_LSB, OP_MAX, OP_MIN,
     OP_SUM, PAIR_BITS, PAIR_DATA_BITS, RDREQ, RDRSP, SLOT_EVT, SLOT_EVT_POISON, SLOT_FREE,
@@ -748,6 +748,55 @@ async def test_ecc_read_back(dut):
     await env.drain()
     env.finish()
     assert env.counts["corrected"] == 5 and env.counts["uncorrectable"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ecc_merge_count(dut):
+    """Errors in the merge count: a corrected count still finishes the word on time."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slot = 320
+    beats = words_of(slot)
+    children = 5
+
+    # The injection helpers follow the bench's word layout
+    assert meta_bit("count") == META_LSB and meta_bit("final") == FINAL_BIT
+    assert meta_bit("check") == META_CHECK_LSB
+    assert data_bit(2 * 9 + 1, 0) == 9 * PAIR_BITS + 32
+    assert check_bit(3, 0) == 3 * PAIR_BITS + PAIR_DATA_BITS
+
+    for beat in beats:
+        for _ in range(2):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    await env.drain()
+
+    count_bits = rng.sample(range(7), 4)
+    cases = {
+        beats[0]: ("meta_single", [meta_bit("count", count_bits[0])]),
+        beats[1]: ("meta_single", [meta_bit("count", count_bits[1])]),
+        beats[2]: ("meta_single", [meta_bit("count", 1)]),
+        beats[3]: ("meta_single", [meta_bit("check", rng.randrange(6))]),
+        beats[4]: ("meta_double", [meta_bit("count", count_bits[2]),
+                                   meta_bit("count", count_bits[3])]),
+        beats[5]: ("meta_double", [meta_bit("count", 0), meta_bit("check", 5)]),
+        beats[6]: ("single", [data_bit(rng.randrange(LANES), rng.randrange(32))]),
+        beats[7]: ("single", [check_bit(rng.randrange(16), rng.randrange(8))]),
+    }
+    for beat, (kind, bits) in cases.items():
+        env.flip(slot, beat, *bits)
+        env.model.inject(slot, beat, kind)
+
+    for beat in beats:
+        for _ in range(children - 2):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    await env.drain()
+
+    for beat in beats:
+        env.read(slot, beat)
+    await env.drain()
+    env.finish()
+    assert env.counts["corrected"] == 6 and env.counts["uncorrectable"] == 2
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -4,8 +4,9 @@
 """Error injection into the accumulator words through the register-file models.
 
 Every flip is a change of the simulation model's array. Flips of one word are
-given in one call, because a write to a model row is seen by a read of the
-same row only after the simulator has advanced.
+given in one call, because a write through a handle may not be seen by a read
+of it until the simulator has advanced. A word that the bank writes in the
+same cycle loses the flip, so inject only into words with no op in flight.
 """
 
 # ==============================================================================

@@ -4,5 +4,6 @@
 
 TOPLEVEL     = "inr_top"
 FILELISTS    = ["inr_top.f"]
+EXTRA_SOURCES = ["../env/memory.vlt"]
 TEST_MODULES = ["test_top", "test_control", "test_reset", "test_perf"]
 PARALLEL     = True
