@@ -281,26 +281,43 @@ module inr_ingress_release
   // Output queue
   // ============================================================================
 
-  beat_t out_beat;
-  logic  out_ready;
-
-  assign out_beat.meta = r2_meta_r;
-  assign out_beat.data = widened;
+  // Metadata and lanes are queued apart, in step, to keep each array within
+  // the 4,096 bits that the layout flow accepts as flops
+  logic meta_ready;
+  logic data_ready;
+  logic data_valid;
 
   inr_fifo #(
       .DEPTH(OUT_DEPTH),
-      .T    (beat_t)
-  ) u_out_fifo (
+      .T    (beat_meta_t)
+  ) u_out_meta_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(r2_valid_r),
-      .o_ready(out_ready),
-      .i_data (out_beat),
+      .o_ready(meta_ready),
+      .i_data (r2_meta_r),
       .o_valid(o_beat_valid),
       .i_ready(i_beat_ready),
-      .o_data (o_beat),
+      .o_data (o_beat.meta),
       .o_count(out_count)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  inr_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .T    (lanes_t)
+  ) u_out_data_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(r2_valid_r),
+      .o_ready(data_ready),
+      .i_data (widened),
+      .o_valid(data_valid),
+      .i_ready(i_beat_ready),
+      .o_data (o_beat.data),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_delivered <= 1'b0;
@@ -347,7 +364,10 @@ module inr_ingress_release
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> dec_ready);
 
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_valid_r |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_valid_r |-> meta_ready && data_ready);
+
+  a_out_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid == o_beat_valid);
 
   a_header_only_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

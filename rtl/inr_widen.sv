@@ -18,6 +18,10 @@ module inr_widen
   // NaNs widen to quiet NaNs with their sign and payload kept at the top of
   // the fraction. E4M3 has no infinity and only S.1111.111 is NaN.
 
+  // Subnormals are normalized with constant shifts picked by the leading
+  // one. A variable shift per lane gives 32 alike shifters, and the
+  // resource-sharing pass of synthesis then runs a SAT check on every pair.
+
   function automatic logic [LANE_W-1:0] from_bf16(input logic [15:0] value);
     logic is_nan;
     is_nan = value[14:7] == 8'hFF && value[6:0] != '0;
@@ -35,10 +39,13 @@ module inr_widen
     exponent = value[14:10];
     fraction = value[9:0];
     zeros    = 4'd9;
+    shifted  = '0;
     for (int bit_index = 0; bit_index < 10; bit_index++) begin
-      if (fraction[bit_index]) zeros = 4'(9 - bit_index);
+      if (fraction[bit_index]) begin
+        zeros   = 4'(9 - bit_index);
+        shifted = 10'(fraction << (10 - bit_index));
+      end
     end
-    shifted = fraction << (zeros + 1'b1);
     if (exponent == '0 && fraction == '0) result = {sign, 31'h0};
     else if (exponent == '0) result = {sign, 8'(112 - zeros), shifted, 13'h0};
     else if (exponent == 5'h1F && fraction == '0) result = {sign, 8'hFF, 23'h0};
@@ -58,7 +65,7 @@ module inr_widen
     exponent = value[6:3];
     fraction = value[2:0];
     zeros    = fraction[2] ? 2'd0 : fraction[1] ? 2'd1 : 2'd2;
-    shifted  = fraction << (zeros + 1'b1);
+    shifted  = fraction[2] ? {fraction[1:0], 1'b0} : fraction[1] ? {fraction[0], 2'b00} : 3'b000;
     if (exponent == '0 && fraction == '0) result = {sign, 31'h0};
     else if (exponent == '0) result = {sign, 8'(120 - zeros), shifted, 20'h0};
     else if (exponent == 4'hF && fraction == 3'h7)
@@ -78,7 +85,7 @@ module inr_widen
     exponent = value[6:2];
     fraction = value[1:0];
     zeros    = !fraction[1];
-    shifted  = fraction << (2'(zeros) + 1'b1);
+    shifted  = fraction[1] ? {fraction[0], 1'b0} : 2'b00;
     if (exponent == '0 && fraction == '0) result = {sign, 31'h0};
     else if (exponent == '0) result = {sign, 8'(112 - 32'(zeros)), shifted, 21'h0};
     else if (exponent == 5'h1F && fraction == '0) result = {sign, 8'hFF, 23'h0};
