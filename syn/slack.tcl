@@ -41,24 +41,29 @@ if { !$routed } {
   # Units are kept as modules in synthesis, so the first level of an
   # instance name tells its unit
   set cells [dict create]
+  set macros [dict create]
   foreach inst [[ord::get_db_block] getInsts] {
     set unit $::env(DESIGN_NAME)
     if { [regexp {^\\?(?:g_\w+\\?\[\d+\\?\]\.)?u_(\w+)/} [$inst getName] -> name] } {
       set unit inr_$name
     }
     dict incr cells $unit
+    dict incr macros $unit [expr {[[$inst getMaster] isBlock] ? 1 : 0}]
   }
   if { [dict size $cells] == 0 } {
     lappend failures "no cells"
   }
 
-  puts "\n=== cells by unit"
+  puts "\n=== cells by unit, with the RAM macros among them"
   set total 0
+  set total_macros 0
   foreach unit [lsort [dict keys $cells]] {
-    puts [format "cells %-12s %9d" $unit [dict get $cells $unit]]
+    puts [format "cells %-12s %9d  macros %5d" $unit [dict get $cells $unit] \
+      [dict get $macros $unit]]
     incr total [dict get $cells $unit]
+    incr total_macros [dict get $macros $unit]
   }
-  puts [format "cells %-12s %9d" total $total]
+  puts [format "cells %-12s %9d  macros %5d" total $total $total_macros]
 
   # One line per pair of register groups, with bit indices folded
   puts "\n=== worst paths at WC by register group"
