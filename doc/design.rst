@@ -109,7 +109,8 @@ Random start offsets                     3.737 beats/cycle
 Both clear the 2.72 beats per cycle that the throughput target needs. One
 queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
 same bench, about 5% more, for four times the queue registers, and was
-dropped.
+dropped. The crossbar synthesizes to 98,638 cells, with 902 ps of setup
+slack at the slow corner before placement (make synth UNIT=inr_xbar).
 
 Bank
 ====
