@@ -13,7 +13,7 @@ from cocotb.triggers import (Event, Lock, RisingEdge, SimTimeoutError, Timer,
                              with_timeout)
 
 from model import (COUNTERS, DTYPE_NAMES, GROUP_VISIT_PERIOD, OPERATOR_NAMES,
-                   PORTS, SLOT_VISIT_PERIOD, Command, CommandStatus, Counter,
+                   PORTS, SLOT_VISIT_PERIOD, TIMER_MINIMUM, Command, CommandStatus, Counter,
                    Direction, DType, FaultKind, Frame, GroupConfig,
                    GroupState, Header, NackReason, NodeModel, Opcode, Reg,
                    accumulation_type, build_frame, counter_address,
@@ -35,7 +35,10 @@ SLVERR          = 2
 
 # Timers long enough that no retry or retention fires unless a test asks for it
 QUIET_TIMEOUT   = 1 << 20
-QUIET_RETENTION = 1 << 20
+QUIET_RETENTION = 1 << 22
+
+# Cycles between checks of the model's deadlines
+TIMER_TICK      = 32
 
 
 def slice_of(port: int) -> int:
@@ -121,12 +124,19 @@ class Inr:
         self.log.info("seed %d", self.seed)
 
     async def configure(self, timeout=QUIET_TIMEOUT, retention=QUIET_RETENTION, irq=True):
-        if timeout is not None:
-            await self.write(Reg.TIMEOUT, timeout)
-            self.model.write_timer("timeout", timeout)
-        if retention is not None:
-            await self.write(Reg.RETENTION, retention)
-            self.model.write_timer("retention", retention)
+        # The register file refuses a TIMEOUT above a quarter of RETENTION, so
+        # a quiet timeout is cut to fit a short retention, and RETENTION goes
+        # first whenever it grows
+        limit = max(retention, TIMER_MINIMUM) if retention is not None else self.model.retention
+        if timeout is not None and timeout == QUIET_TIMEOUT:
+            timeout = min(timeout, limit // 4)
+        writes = [(Reg.TIMEOUT, "timeout", timeout), (Reg.RETENTION, "retention", retention)]
+        if retention is not None and max(retention, TIMER_MINIMUM) >= 4 * self.model.timeout:
+            writes.reverse()
+        for address, name, value in writes:
+            if value is not None:
+                await self.write(address, value)
+                self.model.write_timer(name, value)
         await self.write(Reg.IRQ_ENABLE, int(irq))
 
     async def _run(self):
@@ -139,6 +149,8 @@ class Inr:
                 source.sample(self.cycle)
             for hook in list(self.cycle_hooks):
                 hook(self.cycle)
+            if not self.cycle % TIMER_TICK:
+                self.model.advance(self.cycle)
             for sink in self.sinks:
                 sink.drive()
             for source in self.sources:
@@ -182,6 +194,21 @@ class Inr:
     def set_backpressure(self, ready_probability: float):
         for sink in self.sinks:
             sink.backpressure.on_probability = ready_probability
+
+    def hold_egress(self, held: bool = True):
+        """Stop every egress, so that sends in progress cannot finish.
+
+        The engine may place a packet on any egress port, so holding one
+        destination means holding them all. Timer packets held back are
+        allowed to leave late.
+        """
+        self.set_backpressure(0.0 if held else 1.0)
+        if held:
+            self.model.egress_allowance = 1 << 30
+
+    async def set_retries(self, retries: int):
+        await self.write(Reg.RETRIES, retries)
+        self.model.write_timer("retries", retries)
 
     # --------------------------------------------------------------------------
     # Register access
@@ -455,7 +482,7 @@ class Inr:
     async def wait_idle(self, timeout: int = 10_000):
         """Wait until every ingress is empty and every expected packet is out."""
         start = self.cycle
-        while any(source.busy for source in self.sources) or self.scoreboard.pending:
+        while any(source.busy for source in self.sources) or self.scoreboard.outstanding:
             if self.cycle - start > timeout:
                 break
             await self.cycles(8)
@@ -530,11 +557,13 @@ class Inr:
         """End of test: every packet, fault record and counter as the model says."""
         await self.wait_idle(drain)
         await self.cycles(quiet)
-        problems = self.scoreboard.report()
+        self.model.advance(self.cycle)
+        problems = self.scoreboard.report(self.cycle)
         for sink in self.sinks:
             problems += sink.protocol_errors
         await self.faults(timeout=200)
         problems += self.fault_problems()
+        problems += self.scoreboard.slot_problems(self.fault_log)
         problems += await self.counter_problems()
         for when, what in self.model.ambiguous:
             self.log.warning("stimulus near a timer deadline at cycle %d: %s", when, what)

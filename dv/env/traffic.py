@@ -2,14 +2,18 @@
 # traffic.py : children and parent of one group
 # ==============================================================================
 
+import heapq
+
 import cocotb
 import numpy as np
+from cocotb.triggers import Event
 
-from model import OUTSTANDING, DType
+from model import (OUTSTANDING, Direction, DType, Header, NackReason, Opcode,
+                   build_frame, from_bytes, to_bytes)
 from model.numeric import NUMPY_TYPE
 
 from .data import values_for
-from .inr import ports_of
+from .inr import ports_of, slice_of
 
 
 class GroupTraffic:
@@ -97,3 +101,268 @@ async def run_groups(traffics):
     for task in tasks:
         await task
 
+
+
+# ------------------------------------------------------------------------------
+# Lossy links
+# ------------------------------------------------------------------------------
+
+
+class Link:
+    """Per-packet loss and duplication on one direction of every link of a group."""
+
+    def __init__(self, rng, contribution: float = 0.0, result: float = 0.0, control: float = 0.0,
+                 duplicate: float = 0.0):
+        self.rng = rng
+        self.loss = {Opcode.CONTRIBUTION: contribution, Opcode.RESULT: result}
+        self.control = control
+        self.duplicate = duplicate
+        self.lost = {}
+        self.duplicated = 0
+        self.carried = 0
+
+    def copies(self, opcode) -> int:
+        loss = self.loss.get(opcode, self.control)
+        if loss and self.rng.random() < loss:
+            self.lost[Opcode(opcode).name] = self.lost.get(Opcode(opcode).name, 0) + 1
+            return 0
+        self.carried += 1
+        if self.duplicate and self.rng.random() < self.duplicate:
+            self.duplicated += 1
+            return 2
+        return 1
+
+
+class ChildOperation:
+    def __init__(self):
+        self.sent = False
+        self.outcome = None
+        self.resends = 0
+        self.next_resend = None
+        self.result_cycle = None
+
+
+class ParentOperation:
+    def __init__(self):
+        self.started = None
+        self.result = None
+        self.nacked = False
+        self.requests = 0
+        self.aborted = False
+
+
+class TreeGroup:
+    """Children and parent of one group, as tree neighbors behave over lossy links.
+
+    A child resends its contribution when a retransmit request names it, when
+    a NACK for no slot or window comes back, and when its own timeout passes
+    without a result or an ABORT. The parent answers every partial with a
+    RESULT, replays the stored RESULT for a repeated partial, NACKs a first
+    partial now and then, and sends a retransmit request when a partial is
+    late. Loss and duplication are drawn separately for each packet on each
+    link, in both directions.
+    """
+
+    def __init__(self, inr, gid: int, seqs, count: int = 1, ingress: Link | None = None,
+                 egress: Link | None = None, child_timeout: int = 2048, child_resends: int = 3,
+                 nack_delay: int = 256, parent_delay: int = 32, parent_timeout: int = 0,
+                 parent_nack: float = 0.0, exact: bool = True):
+        self.inr = inr
+        self.gid = gid
+        self.seqs = list(seqs)
+        self.config = inr.config_of(gid)
+        self.ports = ports_of(self.config.children)
+        self.count = count
+        self.ingress = ingress or Link(inr.rng)
+        self.egress = egress or Link(inr.rng)
+        self.child_timeout = child_timeout
+        self.child_resends = child_resends
+        self.nack_delay = nack_delay
+        self.parent_delay = parent_delay
+        self.parent_timeout = parent_timeout
+        self.parent_nack = parent_nack
+        rng = inr.np_rng
+        self.data = {seq: {port: values_for(rng, self.config.dtype, self.config.operator, count, exact)
+                           for port in self.ports}
+                     for seq in self.seqs}
+        self.frames = {}
+        self.children = {port: {seq: ChildOperation() for seq in self.seqs} for port in self.ports}
+        self.parent = {seq: ParentOperation() for seq in self.seqs}
+        self.waiting = {}
+        self.actions = []
+        self.order = 0
+        self.changed = Event()
+        self.replays = 0
+        self.nacks = 0
+        self.requests = 0
+        self.task = None
+
+    # --------------------------------------------------------------------------
+    # Sending over the links
+    # --------------------------------------------------------------------------
+
+    def _later(self, cycle: int, action):
+        self.order += 1
+        heapq.heappush(self.actions, (cycle, self.order, action))
+
+    def _frame(self, port: int, seq: int):
+        key = (port, seq)
+        if key not in self.frames:
+            self.frames[key] = self.inr.contribution_frame(port, self.gid, seq, self.data[seq][port])
+        return self.frames[key]
+
+    def _contribute(self, port: int, seq: int):
+        operation = self.children[port][seq]
+        operation.sent = True
+        operation.next_resend = self.inr.cycle + self.child_timeout
+        self.waiting[(port, seq)] = operation
+        for _ in range(self.ingress.copies(Opcode.CONTRIBUTION)):
+            self.inr.queue(slice_of(port), self._frame(port, seq))
+
+    def _resend(self, port: int, seq: int):
+        operation = self.children[port][seq]
+        if operation.outcome is not None or not operation.sent:
+            return
+        operation.resends += 1
+        self._contribute(port, seq)
+
+    def _send_down(self, frame, opcode):
+        for _ in range(self.ingress.copies(opcode)):
+            self.inr.queue(slice_of(self.config.parent_port), frame)
+
+    def _parent_result(self, seq: int):
+        result = self.parent[seq].result
+        header = Header(opcode=Opcode.RESULT, dtype=self.config.dtype, operator=self.config.operator,
+                        direction=Direction.DOWN, group=self.gid, seq=seq, rank=0, count=len(result))
+        self._send_down(build_frame(header, to_bytes(result, self.config.dtype)), Opcode.RESULT)
+
+    def _parent_control(self, opcode, seq: int, reason=NackReason.NONE):
+        frame = self.inr.control_frame(opcode, self.gid, seq, 0, Direction.DOWN, reason)
+        self._send_down(frame, opcode)
+
+    # --------------------------------------------------------------------------
+    # Receiving from the engine
+    # --------------------------------------------------------------------------
+
+    def _on_packet(self, packet):
+        header = packet.header
+        if header.group != self.gid or header.seq not in self.parent:
+            return
+        if packet.discard:
+            return
+        if header.direction == Direction.DOWN:
+            for port in packet.destinations():
+                if port in self.children:
+                    for _ in range(self.egress.copies(header.opcode)):
+                        self._child_receive(port, header)
+        elif not self.config.root and self.config.parent_port in packet.destinations():
+            for _ in range(self.egress.copies(header.opcode)):
+                self._parent_receive(header, packet)
+
+    def _child_receive(self, port: int, header):
+        operation = self.children[port][header.seq]
+        opcode = header.opcode
+        if opcode == Opcode.RESULT:
+            if operation.outcome is None:
+                operation.outcome = "result"
+                operation.result_cycle = self.inr.cycle
+        elif opcode == Opcode.ABORT:
+            if operation.outcome is None:
+                operation.outcome = "abort"
+        elif opcode == Opcode.RETX_REQUEST:
+            self._resend(port, header.seq)
+        elif opcode == Opcode.NACK:
+            if header.nack_reason == NackReason.STALE:
+                if operation.outcome is None:
+                    operation.outcome = "stale"
+            elif operation.outcome is None:
+                operation.next_resend = self.inr.cycle + self.nack_delay
+        self.changed.set()
+
+    def _parent_receive(self, header, packet):
+        seq = header.seq
+        operation = self.parent[seq]
+        if header.opcode == Opcode.ABORT:
+            operation.aborted = True
+            return
+        if header.opcode != Opcode.CONTRIBUTION or operation.aborted:
+            return
+        if operation.result is not None:
+            self.replays += 1
+            self._later(self.inr.cycle + self.parent_delay, lambda: self._parent_result(seq))
+            return
+        if self.parent_nack and not operation.nacked and self.inr.rng.random() < self.parent_nack:
+            operation.nacked = True
+            self.nacks += 1
+            self._later(self.inr.cycle + self.parent_delay,
+                        lambda: self._parent_control(Opcode.NACK, seq, NackReason.NO_SLOT))
+            return
+        partial = from_bytes(packet.payload, DType(header.dtype), header.count)
+        operation.result = self.parent_answer(partial)
+        self._later(self.inr.cycle + self.inr.rng.randrange(self.parent_delay + 1),
+                    lambda: self._parent_result(seq))
+
+    def parent_answer(self, partial):
+        """This node's partial merged with another subtree's, in the group's type."""
+        dtype = self.config.dtype
+        if dtype == DType.INT32:
+            return ((partial.astype(np.int64) + 3) & 0xFFFFFFFF).astype(np.uint32).view(np.int32)
+        return (partial.astype(np.float32) + np.float32(3)).astype(NUMPY_TYPE[dtype])
+
+    # --------------------------------------------------------------------------
+    # Running
+    # --------------------------------------------------------------------------
+
+    def _tick(self, cycle: int):
+        while self.actions and self.actions[0][0] <= cycle:
+            _, _, action = heapq.heappop(self.actions)
+            action()
+        if cycle % 16:
+            return
+        for (port, seq), operation in list(self.waiting.items()):
+            if operation.outcome is not None:
+                del self.waiting[(port, seq)]
+            elif operation.next_resend <= cycle:
+                if operation.resends < self.child_resends:
+                    self._resend(port, seq)
+                else:
+                    operation.outcome = "gave_up"
+                    self.changed.set()
+        if self.parent_timeout and not self.config.root:
+            for seq, operation in self.parent.items():
+                if operation.started is None or operation.result is not None or operation.aborted:
+                    continue
+                if operation.requests == 0 and cycle >= operation.started + self.parent_timeout:
+                    operation.requests += 1
+                    self.requests += 1
+                    self._parent_control(Opcode.RETX_REQUEST, seq)
+
+    def done(self, seq: int) -> bool:
+        return all(self.children[port][seq].outcome is not None for port in self.ports)
+
+    async def _children(self):
+        for index, seq in enumerate(self.seqs):
+            if index >= OUTSTANDING:
+                older = self.seqs[index - OUTSTANDING]
+                while not self.done(older):
+                    self.changed.clear()
+                    await self.changed.wait()
+            self.parent[seq].started = self.inr.cycle
+            for port in self.ports:
+                self._contribute(port, seq)
+
+    def start(self):
+        self.inr.scoreboard.listeners.append(self._on_packet)
+        self.inr.cycle_hooks.append(self._tick)
+        self.task = cocotb.start_soon(self._children())
+
+    def finished(self) -> bool:
+        return all(self.done(seq) for seq in self.seqs)
+
+    def stop(self):
+        if self._on_packet in self.inr.scoreboard.listeners:
+            self.inr.scoreboard.listeners.remove(self._on_packet)
+        if self._tick in self.inr.cycle_hooks:
+            self.inr.cycle_hooks.remove(self._tick)
+        if self.task is not None:
+            self.task.cancel()

@@ -3,15 +3,16 @@
 # ==============================================================================
 
 from .crc import crc32c, crc32c_bitwise
-from .node import (Entry, Expected, FaultRecord, Group, GroupConfig, NodeModel,
-                   Outcome, State)
+from .node import (RETRY_STEPS, TIMER_EARLY, TIMER_LATE, Entry, Expected,
+                   FaultRecord, Group, GroupConfig, NodeModel, Operation,
+                   Outcome, State, retry_bound)
 from .numeric import (DTYPE_NAMES, ELEMENT_BYTES, NUMPY_TYPE, OPERATOR_NAMES,
                       ElementCheck, Reduction, accumulation_type, from_bytes,
                       narrow, to_bytes, widen)
 from .packet import (BEAT_BYTES, COUNTERS, FULL_KEEP, GROUP_VISIT_PERIOD,
                      GROUPS, HEADER_BYTES, MAX_ELEMENTS, OUTSTANDING, PORTS,
                      REG_RESET, SEQUENCE_RANGE, SLOT_VISIT_PERIOD, SLOTS,
-                     WINDOW, Beat, Command, CommandStatus, Counter, DType,
+                     TIMER_MINIMUM, WINDOW, Beat, Command, CommandStatus, Counter, DType,
                      Direction, EgressPacket, FaultKind, Flag, Frame,
                      GroupState, Header, NackReason, Opcode, Operator, Reg,
                      build_frame, contiguous_keep, counter_address,

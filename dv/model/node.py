@@ -2,6 +2,7 @@
 # node.py : transaction-level model of one tree node
 # ==============================================================================
 
+import heapq
 from dataclasses import dataclass, field
 from enum import Enum
 
@@ -18,6 +19,18 @@ from .packet import (DATA_OPCODES, FAULT_COUNTER, GROUP_VISIT_PERIOD, GROUPS,
 
 # Cycles between a first beat and its header reaching the event pipeline
 EVENT_SLACK = 64
+
+# Timer packets leave up to one slot visit before their deadline, and this
+# many cycles after it at most
+TIMER_EARLY = SLOT_VISIT_PERIOD
+TIMER_LATE  = 96
+
+# Retry deadlines per operation, then the abort deadline
+RETRY_STEPS = 3
+
+# Bound from a first accepted contribution to its result or abort
+def retry_bound(timeout: int) -> int:
+    return (RETRY_STEPS + 1) * timeout + SLOT_VISIT_PERIOD
 
 
 class State(Enum):
@@ -88,6 +101,13 @@ class Expected:
     same_as: "Expected | None" = None
     on_sent: object = None
     packet: object = None
+    optional: bool = False
+    on_packet: object = None
+    on_missing: object = None
+    alternatives: list = field(default_factory=list)
+    widest: int | None = None
+    earliest: int | None = None
+    latest: int | None = None
 
     def destinations(self) -> frozenset:
         if self.multicast:
@@ -98,7 +118,21 @@ class Expected:
         header = self.header
         return (header.opcode, header.direction, header.group, header.seq, self.destinations())
 
+    def fits(self, packet) -> bool:
+        """Same operation, kind and destination set, or within the allowed bitmaps."""
+        header = packet.header
+        want = self.header
+        if (header.opcode, header.direction, header.group, header.seq) != \
+                (want.opcode, want.direction, want.group, want.seq):
+            return False
+        if self.widest is None:
+            return packet.destinations() == self.destinations()
+        bitmap = packet.destination if packet.multicast else 1 << packet.destination
+        return bool(bitmap) and not self.destination & ~bitmap and not bitmap & ~self.widest
+
     def accepts_form(self, packet) -> bool:
+        if self.widest is not None:
+            return packet.multicast == self.multicast and self.fits(packet)
         if self.any_form:
             return packet.destinations() == self.destinations()
         if packet.multicast != self.multicast:
@@ -132,6 +166,10 @@ class Expected:
                           f"expected {self.destination:#x} multicast {int(self.multicast)}")
         if packet.discard != self.discard:
             errors.append(f"discard {int(packet.discard)}, expected {int(self.discard)}")
+        if self.earliest is not None and packet.start_cycle < self.earliest:
+            errors.append(f"started at cycle {packet.start_cycle}, before cycle {self.earliest}")
+        if self.latest is not None and packet.start_cycle > self.latest:
+            errors.append(f"started at cycle {packet.start_cycle}, after cycle {self.latest}")
 
         length = HEADER_BYTES
         if self.payload is not None:
@@ -176,6 +214,39 @@ class Entry:
     result_raw: bytes = b""
     result_dtype: DType = DType.FP32
     retain_time: int = 0
+    complete_time: int = 0
+    opened_time: int | None = None
+    step: int = 0
+    retries_low: int = 0
+    retries_high: int = 0
+    history: list = field(default_factory=list)
+    late_duplicates: list = field(default_factory=list)
+    operation: "Operation | None" = None
+
+
+@dataclass
+class Snapshot:
+    cycle: int
+    state: State
+    bitmap: int
+    data_complete: bool
+
+
+@dataclass
+class Operation:
+    """One opening of a window entry, from its first accepted contribution to its end."""
+
+    gid: int
+    seq: int
+    opened: int
+    root: bool
+    timeout: int
+    senders: list = field(default_factory=list)
+    ended: int | None = None
+    outcome: str | None = None
+    fault: FaultKind | None = None
+    end_seen: int | None = None
+    freed: int | None = None
 
 
 @dataclass
@@ -224,6 +295,12 @@ class NodeModel:
         self.timeout = 4096
         self.retries = 3
         self.retention = 16384
+        self.operations = []
+        self.timer_queue = []
+        self.timer_order = 0
+        self.window = None
+        self.timed = False
+        self.egress_allowance = 0
 
     # --------------------------------------------------------------------------
     # Registers
@@ -344,6 +421,10 @@ class NodeModel:
                                   earliest=entry.retain_time + self.retention - SLOT_VISIT_PERIOD)
             if group.deadline is not None and group.deadline + EVENT_SLACK <= self.now:
                 self._group_deadline(group)
+        while self.timer_queue and self.timer_queue[0][0] <= self.now:
+            _, _, group, entry, step = heapq.heappop(self.timer_queue)
+            if group.state != GroupState.FREE and group.entry(entry.seq) is entry and entry.step == step - 1:
+                self._timer_step(group, entry)
 
     def _group_deadline(self, group: Group):
         earliest = group.deadline - GROUP_VISIT_PERIOD
@@ -373,31 +454,161 @@ class NodeModel:
         if entry is not None and entry.state == State.RETAIN:
             self._release(group, entry)
 
-    def retry(self, gid: int, seq: int):
-        """A retry deadline of an open operation fires."""
-        group = self.groups[gid]
-        entry = group.entry(seq)
-        if entry is None:
-            return
-        if entry.state == State.COLLECT:
-            missing = group.config.children & ~entry.bitmap
-            self._emit(self._control(group, entry.seq, Opcode.RETX_REQUEST, Direction.DOWN,
-                                     missing, multicast=True, kind="retx", any_form=True))
-            self.counters[Counter.RETX_REQUESTS] += 1
-        elif entry.state == State.UPWAIT and entry.data_complete:
-            self._emit_resend(group, entry)
+    # --------------------------------------------------------------------------
+    # Retry and abort deadlines
+    # --------------------------------------------------------------------------
 
-    def abort_timeout(self, gid: int, seq: int):
-        group = self.groups[gid]
-        entry = group.entry(seq)
-        if entry is not None and entry.state in (State.COLLECT, State.UPWAIT):
+    def _open_timers(self, group: Group, entry: Entry):
+        entry.opened_time = self.now
+        entry.step = 0
+        entry.retries_low = entry.retries_high = 0
+        entry.operation = Operation(gid=group.gid, seq=entry.seq, opened=self.now,
+                                    root=group.config.root, timeout=self.timeout)
+        self.operations.append(entry.operation)
+        if self.timed:
+            self._schedule(group, entry)
+
+    def _schedule(self, group: Group, entry: Entry):
+        step = entry.step + 1
+        if step > RETRY_STEPS + 1:
+            return
+        due = entry.opened_time + step * self.timeout + TIMER_LATE
+        self.timer_order += 1
+        heapq.heappush(self.timer_queue, (due, self.timer_order, group, entry, step))
+
+    def _mark(self, entry: Entry):
+        entry.history.append(Snapshot(self.now, entry.state, entry.bitmap, entry.data_complete))
+        del entry.history[:-24]
+
+    @staticmethod
+    def _snapshots(entry: Entry, first: int, last: int) -> list:
+        """States of the entry in force at some cycle from first to last."""
+        chosen = []
+        for index, snap in enumerate(entry.history):
+            following = entry.history[index + 1].cycle if index + 1 < len(entry.history) else None
+            if snap.cycle <= last and (following is None or following > first):
+                chosen.append(snap)
+        return chosen
+
+    def observe(self, packet) -> bool:
+        """A packet that no expected packet fits. Take it as a timer step if it can be one."""
+        header = packet.header
+        if header.opcode not in (Opcode.RETX_REQUEST, Opcode.CONTRIBUTION, Opcode.ABORT):
+            return False
+        group = self.groups.get(header.group)
+        if group is None or group.state == GroupState.FREE:
+            return False
+        entry = group.entry(header.seq)
+        if entry is None or entry.opened_time is None or entry.step > RETRY_STEPS:
+            return False
+        due = entry.opened_time + (entry.step + 1) * self.timeout
+        if packet.start_cycle < due - TIMER_EARLY:
+            return False
+        return self._timer_step(group, entry, packet)
+
+    def _timer_step(self, group: Group, entry: Entry, packet=None) -> bool:
+        step = entry.step + 1
+        due = entry.opened_time + step * self.timeout
+        first = due - TIMER_EARLY - EVENT_SLACK
+        last = packet.start_cycle if packet is not None else due + EVENT_SLACK
+        window = self._snapshots(entry, first, last)
+        self.window = (due - TIMER_EARLY, due + TIMER_LATE)
+        try:
+            if step > RETRY_STEPS:
+                return self._timeout_step(group, entry, window, packet)
+            return self._retry_step(group, entry, window, packet)
+        finally:
+            self.window = None
+
+    def _retry_step(self, group, entry, window, packet) -> bool:
+        collect = [snap for snap in window if snap.state == State.COLLECT]
+        resend = [snap for snap in window if snap.state == State.UPWAIT and snap.data_complete]
+        if packet is not None:
+            opcode = packet.header.opcode
+            if entry.retries_low >= self.retries:
+                return False
+            if opcode == Opcode.RETX_REQUEST and collect:
+                kinds = ["retx"]
+            elif opcode == Opcode.CONTRIBUTION and packet.header.direction == Direction.UP and resend:
+                kinds = ["resend"]
+            else:
+                return False
+            sure = True
+        else:
+            kinds = (["retx"] if collect else []) + (["resend"] if resend else [])
+            sure = entry.retries_high < self.retries and len(kinds) == 1 and \
+                len(collect or resend) == len(window)
+        entry.step += 1
+        self._schedule(group, entry)
+        if entry.retries_low >= self.retries:
+            return False
+        if not kinds:
+            # A deadline in UPWAIT before the partial has left may or may not use a retry
+            if any(snap.state == State.UPWAIT for snap in window):
+                entry.retries_high += 1
+            return False
+
+        sent = []
+        for kind in kinds:
+            if kind == "retx":
+                narrowest = group.config.children & ~collect[-1].bitmap
+                widest = group.config.children & ~collect[0].bitmap
+                expected = self._control(group, entry.seq, Opcode.RETX_REQUEST, Direction.DOWN,
+                                         narrowest, multicast=True, kind="retx")
+                expected.widest = widest
+                counter = Counter.RETX_REQUESTS
+            else:
+                partial = entry.phase_packet
+                expected = self._data(group, entry, "resend", Direction.UP, group.config.parent_port,
+                                      False, partial.payload, 0, same_as=partial)
+                counter = Counter.RESENDS
+            sent.append((expected, counter))
+
+        if sure:
+            expected, counter = sent[0]
+            entry.retries_low += 1
+            entry.retries_high += 1
+            self.counters[counter] += 1
+            self._emit(expected)
+            return True
+        entry.retries_high += 1
+        for expected, counter in sent:
+            expected.optional = True
+            expected.alternatives = [other for other, _ in sent if other is not expected]
+            expected.on_sent = self._optional_retry(entry, counter)
+        for expected, _ in sent:
+            self._emit(expected)
+        return True
+
+    def _optional_retry(self, entry: Entry, counter: Counter):
+        def sent(discard: bool):
+            entry.retries_low += 1
+            self.counters[counter] += 1
+        return sent
+
+    def _timeout_step(self, group, entry, window, packet) -> bool:
+        open_states = (State.COLLECT, State.UPWAIT)
+        if packet is not None:
+            if not any(snap.state in open_states for snap in window):
+                return False
+            if entry.state not in open_states:
+                self.ambiguous.append((self.now, f"abort deadline of group {group.gid} seq {entry.seq} "
+                                                 f"crossed its {entry.state.name} transition"))
+                return False
+        entry.step += 1
+        if entry.state in open_states:
             self._abort(group, entry, up=True, kind=FaultKind.ABORT_TIMEOUT)
+            return True
+        return False
 
     # --------------------------------------------------------------------------
     # Output helpers
     # --------------------------------------------------------------------------
 
     def _emit(self, expected: Expected):
+        if self.window is not None:
+            expected.earliest = self.window[0]
+            expected.latest = self.window[1] + self.egress_allowance
         if expected.discard:
             self.counters[Counter.DISCARDS] += 1
         if self.record:
@@ -457,8 +668,11 @@ class NodeModel:
     # --------------------------------------------------------------------------
 
     def _release(self, group: Group, entry: Entry, advance: bool = True, earliest: int | None = None):
+        if entry.has_slot and entry.operation is not None:
+            entry.operation.freed = self.now
         self._free_slot(group, entry)
         entry.state = State.RELEASED
+        self._mark(entry)
         if advance:
             self._advance_base(group)
         self._check_closed(group, earliest)
@@ -470,9 +684,15 @@ class NodeModel:
             group.base = (group.base + 1) % SEQUENCE_RANGE
 
     def _abort(self, group: Group, entry: Entry, up: bool, kind: FaultKind, rank=None):
+        operation = entry.operation if entry.state in SLOT_STATES else None
         children = group.config.children
-        self._emit(self._control(group, entry.seq, Opcode.ABORT, Direction.DOWN, children,
-                                 multicast=True, kind="abort_down"))
+        down = self._control(group, entry.seq, Opcode.ABORT, Direction.DOWN, children,
+                             multicast=True, kind="abort_down")
+        if operation is not None:
+            operation.outcome, operation.ended, operation.fault = "abort", self.now, kind
+            operation.freed = self.now
+            down.on_packet = self._end_seen(operation)
+        self._emit(down)
         if up and not group.config.root:
             self._emit(self._control(group, entry.seq, Opcode.ABORT, Direction.UP,
                                      group.config.parent_port, multicast=False, kind="abort_up"))
@@ -482,8 +702,16 @@ class NodeModel:
         entry.state = State.ABORTED
         entry.bitmap = 0
         entry.phase_packet = None
+        self._mark(entry)
         group.deadline = self.now + self.retention
         self._check_closed(group)
+
+    @staticmethod
+    def _end_seen(operation: Operation):
+        def seen(packet):
+            if operation.end_seen is None:
+                operation.end_seen = packet.start_cycle
+        return seen
 
     def _complete(self, group: Group, entry: Entry):
         entry.reduction = Reduction(group.config.operator, group.config.dtype, entry.inputs)
@@ -493,10 +721,12 @@ class NodeModel:
             entry.state = State.RETAIN
             entry.flags = final.flags or 0
             entry.retain_time = self.now
+            entry.operation.outcome, entry.operation.ended = "result", self.now
             entry.phase_packet = self._data(group, entry, "root_multicast", Direction.DOWN,
                                             group.config.children, True, final, entry.flags,
                                             discard=entry.poisoned_input,
                                             on_sent=self._sent_callback(group, entry))
+            entry.phase_packet.on_packet = self._end_seen(entry.operation)
         else:
             entry.state = State.UPWAIT
             entry.phase_packet = self._data(group, entry, "partial", Direction.UP,
@@ -504,6 +734,7 @@ class NodeModel:
                                             entry.reduction.partial(), 0,
                                             discard=entry.poisoned_input,
                                             on_sent=self._sent_callback(group, entry))
+        self._mark(entry)
         self._emit(entry.phase_packet)
 
         older = group.entry((entry.seq - 4) % SEQUENCE_RANGE)
@@ -527,9 +758,20 @@ class NodeModel:
         if entry is None or entry.state != phase:
             return
         if discard:
+            if entry.operation is not None:
+                entry.operation.outcome = None
             self._abort(group, entry, up=phase != State.RETAIN, kind=FaultKind.POISON)
             return
         entry.data_complete = True
+        entry.complete_time = self.now
+        self._mark(entry)
+
+        # The design may have seen the send finish before these duplicates
+        if phase == State.RETAIN and self.timed:
+            for cycle, port in entry.late_duplicates:
+                if cycle + EVENT_SLACK >= self.now:
+                    self._maybe_replay(group, entry, port, duplicate=True)
+        entry.late_duplicates = []
 
     def _opened_below(self, group: Group, entry: Entry):
         """A child's packet opened an entry past an IDLE base, so the base may be stuck."""
@@ -549,6 +791,25 @@ class NodeModel:
         self._emit(self._data(group, entry, "replay", Direction.DOWN, port, False,
                               multicast.payload, entry.flags, same_as=multicast))
         self.counters[Counter.REPLAYS] += 1
+
+    def _maybe_replay(self, group: Group, entry: Entry, port: int, duplicate: bool):
+        """A contribution that met the end of the multicast: replay or duplicate."""
+        multicast = entry.phase_packet
+        expected = self._data(group, entry, "replay", Direction.DOWN, port, False,
+                              multicast.payload, entry.flags, same_as=multicast)
+        expected.optional = True
+
+        def sent(discard):
+            self.counters[Counter.REPLAYS] += 1
+            if duplicate:
+                self.counters[Counter.DUPLICATES] -= 1
+
+        def missing():
+            if not duplicate:
+                self.counters[Counter.DUPLICATES] += 1
+        expected.on_sent = sent
+        expected.on_missing = missing
+        self._emit(expected)
 
     # --------------------------------------------------------------------------
     # Ingress checks
@@ -596,6 +857,7 @@ class NodeModel:
     def receive(self, frame: Frame, now: int | None = None) -> Outcome:
         """Handle one ingress packet as of its first accepted beat."""
         if now is not None:
+            self.timed = True
             self.advance(now)
         header = Header.decode(frame.header_bytes())
         fault = self._ingress_check(frame, header)
@@ -686,6 +948,9 @@ class NodeModel:
             entry.inputs = []
             entry.senders = []
             entry.poisoned_input = False
+            entry.history = []
+            self._open_timers(group, entry)
+            self._mark(entry)
 
         if entry.state == State.COLLECT and not entry.bitmap & bit:
             return self._accept(group, header, entry, frame, truncated)
@@ -695,7 +960,11 @@ class NodeModel:
         if entry.state == State.RETAIN:
             if not entry.data_complete:
                 self.counters[Counter.DUPLICATES] += 1
+                entry.late_duplicates.append((self.now, header.rank))
                 return Outcome("duplicate")
+            if self.timed and self.now < entry.complete_time + EVENT_SLACK:
+                self._maybe_replay(group, entry, header.rank, duplicate=False)
+                return Outcome("replay_or_duplicate")
             self._replay(group, entry, header.rank)
             return Outcome("replay")
         if entry.state == State.ABORTED:
@@ -710,6 +979,8 @@ class NodeModel:
         entry.bitmap |= 1 << header.rank
         entry.inputs.append(widen(raw, DType(header.dtype), header.count))
         entry.senders.append(header.rank)
+        entry.operation.senders.append(header.rank)
+        self._mark(entry)
         if truncated:
             entry.poisoned_input = True
         action = "accepted"
@@ -739,11 +1010,14 @@ class NodeModel:
         entry.state = State.RETAIN
         entry.data_complete = False
         entry.retain_time = self.now
+        entry.operation.outcome, entry.operation.ended = "result", self.now
+        self._mark(entry)
         stored = ElementCheck.from_raw(raw, header.dtype, header.count, flags=header.flags)
         entry.phase_packet = self._data(group, entry, "result_multicast", Direction.DOWN,
                                         group.config.children, True, stored, header.flags,
                                         discard=truncated,
                                         on_sent=self._sent_callback(group, entry))
+        entry.phase_packet.on_packet = self._end_seen(entry.operation)
         self._emit(entry.phase_packet)
         if truncated:
             self._truncation_event(group, entry, header)

@@ -10,11 +10,12 @@ import ml_dtypes
 import numpy as np
 import pytest
 
-from model import (BEAT_BYTES, Beat, CommandStatus, Counter, DType, Direction,
-                   EgressPacket, FaultKind, Flag, Frame,
-                   GroupConfig, GroupState, Header, NackReason, NodeModel,
-                   Opcode, Operator, Reduction, State, build_frame,
-                   contiguous_keep, crc32c, crc32c_bitwise, narrow, to_bytes)
+from model import (BEAT_BYTES, TIMER_EARLY, TIMER_LATE, Beat, CommandStatus,
+                   Counter, DType, Direction, EgressPacket, FaultKind, Flag,
+                   Frame, GroupConfig, GroupState, Header, NackReason,
+                   NodeModel, Opcode, Operator, Reduction, State, build_frame,
+                   contiguous_keep, crc32c, crc32c_bitwise, narrow,
+                   retry_bound, to_bytes)
 from model.numeric import (CANONICAL_NAN, LARGEST_FINITE, NUMPY_TYPE,
                            round_to_precision)
 
@@ -655,3 +656,138 @@ def test_idle_entry_released_by_s_plus_four():
     assert model.groups[44].deadline == 100 + 2048
     model.advance(100 + 2048 + 200)
     assert model.groups[44].base == 2
+
+
+# ------------------------------------------------------------------------------
+# Retry and abort deadlines
+# ------------------------------------------------------------------------------
+
+
+def timed_leaf(retries=3, timeout=1024, root=False):
+    model = NodeModel()
+    model.write_timer("timeout", timeout)
+    model.write_timer("retries", retries)
+    model.write_timer("retention", 4 * timeout)
+    config = root_group(children=0b0110) if root else leaf_group(children=0b0110)
+    model.create(8, config)
+    return model
+
+
+def seen(expected, cycle, **changes):
+    packet = egress_packet(expected, **changes)
+    packet.start_cycle = packet.end_cycle = cycle
+    return packet
+
+
+def test_retries_then_abort_in_collect():
+    model = timed_leaf()
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=100)
+    for step in (1, 2, 3):
+        model.advance(100 + step * 1024 + TIMER_LATE)
+        request = model.expected[-1]
+        assert request.kind == "retx" and request.multicast and request.destination == 0b0100
+        assert request.earliest == 100 + step * 1024 - TIMER_EARLY
+        assert request.latest == 100 + step * 1024 + TIMER_LATE
+        assert not request.check(seen(request, 100 + step * 1024))
+        assert request.check(seen(request, request.latest + 1))
+    model.advance(100 + 4 * 1024 + TIMER_LATE)
+    assert kinds(model)[-2:] == ["abort_down", "abort_up"]
+    assert model.faults[-1].kind == FaultKind.ABORT_TIMEOUT
+    assert model.counters[Counter.RETX_REQUESTS] == 3
+    assert model.state_of(8, 0) == State.ABORTED
+    operation = model.operations[-1]
+    assert operation.outcome == "abort" and operation.ended <= 100 + retry_bound(1024)
+
+
+def test_early_request_is_taken_when_seen():
+    model = timed_leaf()
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=100)
+    template = model._control(model.groups[8], 0, Opcode.RETX_REQUEST, Direction.DOWN, 0b0100,
+                              multicast=True, kind="retx")
+    assert not model.observe(seen(template, 100 + 1024 - TIMER_EARLY - 1))
+    assert model.observe(seen(template, 100 + 1024 - TIMER_EARLY + 10))
+    assert model.expected[-1].kind == "retx" and model.expected[-1].fits(seen(template, 700))
+
+    # The fallback for that step does not fire again
+    model.advance(100 + 1024 + TIMER_LATE)
+    assert model.counters[Counter.RETX_REQUESTS] == 1
+
+
+def test_request_bitmap_may_lag_an_arrival():
+    model = timed_leaf()
+    model.groups[8].config.children = 0b1110
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=100)
+    model.receive(contribution(8, 0, 2, x), now=100 + 1024 - 20)
+    template = model._control(model.groups[8], 0, Opcode.RETX_REQUEST, Direction.DOWN, 0b1100,
+                              multicast=True, kind="retx")
+    assert model.observe(seen(template, 100 + 1024))
+    request = model.expected[-1]
+    assert request.fits(seen(template, 0))
+    assert request.fits(seen(template, 0, destination=0b1000))
+    assert not request.fits(seen(template, 0, destination=0b1010))
+
+
+def test_shared_budget_and_resend():
+    model = timed_leaf(retries=2)
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=100)
+    model.advance(100 + 1024 + TIMER_LATE)
+    assert model.expected[-1].kind == "retx"
+    model.receive(contribution(8, 0, 2, x), now=1400)
+    partial = model.expected[-1]
+    assert partial.kind == "partial"
+    model.now = 1450
+    partial.packet = seen(partial, 1420)
+    partial.on_sent(False)
+    model.advance(100 + 2 * 1024 + TIMER_LATE)
+    assert model.expected[-1].kind == "resend" and not model.expected[-1].optional
+    model.advance(100 + 3 * 1024 + TIMER_LATE)
+    assert model.expected[-1].kind == "resend"
+    model.advance(100 + 4 * 1024 + TIMER_LATE)
+    assert model.counters[Counter.RESENDS] == 1 and model.counters[Counter.RETX_REQUESTS] == 1
+    assert model.faults[-1].kind == FaultKind.ABORT_TIMEOUT
+
+
+def test_no_retries_abort_only():
+    model = timed_leaf(retries=0, root=True)
+    model.receive(contribution(8, 0, 1, np.ones(2, np.float32)), now=0)
+    model.advance(3 * 1024 + TIMER_LATE)
+    assert not model.expected
+    model.advance(4 * 1024 + TIMER_LATE)
+    assert kinds(model) == ["abort_down"]
+
+
+def test_deadline_racing_completion_is_optional():
+    model = timed_leaf()
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=0)
+    model.receive(contribution(8, 0, 2, x), now=1024 - 100)
+    partial = model.expected[-1]
+    model.now = 1024 - 60
+    partial.on_sent(False)
+    model.advance(1024 + TIMER_LATE)
+    optional = [expected for expected in model.expected if expected.optional]
+    assert sorted(expected.kind for expected in optional) == ["resend", "retx"]
+    assert model.counters[Counter.RETX_REQUESTS] == 0 and model.counters[Counter.RESENDS] == 0
+
+    # Taking one drops the other and uses a retry
+    optional[0].on_sent(False)
+    assert optional[1] in optional[0].alternatives
+    assert model.groups[8].entry(0).retries_low == 1
+
+
+def test_abort_frees_slot_before_deadline():
+    model = timed_leaf()
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=0)
+    model.receive(build_frame(Header(opcode=Opcode.ABORT, direction=Direction.UP, group=8, seq=0, rank=2)),
+                  now=1024 - 300)
+    model.expected.clear()
+    model.advance(4 * 1024 + TIMER_LATE)
+    assert [expected.kind for expected in model.expected if not expected.optional] == []
+    model.receive(contribution(8, 1, 1, x), now=5000)
+    model.advance(5000 + 1024 + TIMER_LATE)
+    assert model.expected[-1].kind == "retx" and model.expected[-1].header.seq == 1

@@ -135,15 +135,8 @@ async def test_retry_deadlines(dut):
     await inr.expect_up(83, 0)
     starts = {82: first.start_cycle, 83: opened.start_cycle}
 
-    for attempt in range(1, 5):
-        for gid in (82, 83):
-            latest = starts[gid] + attempt * timeout + TIMER_SLACK
-            while inr.cycle < latest:
-                await inr.cycles(32)
-            if attempt < 4:
-                inr.model.retry(gid, 0)
-            else:
-                inr.model.abort_timeout(gid, 0)
+    # The model takes each retry and abort from its deadline
+    await inr.cycles(max(starts.values()) + 4 * timeout + TIMER_SLACK - inr.cycle)
     await inr.cycles(200)
 
     # Each deadline may fire up to one wheel period early
