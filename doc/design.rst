@@ -88,26 +88,28 @@ deep, the fault-record queue four and the truncation-event queue two.
 Crossbar
 ========
 
-The crossbar keeps one queue of two beats per (ingress, bank) pair and a
-two-entry output queue per bank, for about two cycles of latency. Each bank
-grants one ingress per cycle, round robin from the ingress after the last
-winner. An ingress is ready when every one of its queues has room.
+The crossbar keeps one queue of two beats per ingress and a two-entry output
+queue per bank, for about two cycles of latency. The bank of a beat is
+computed as it enters the queue and is stored beside it. Each bank grants one
+ingress per cycle, round robin from the ingress after the last winner, and
+the granted head leaves its queue. A head that waits for a busy bank blocks
+the beats behind it.
 
-One queue per ingress was measured against one per pair in the crossbar
-bench, with four ingresses sending 32-beat operations of random slots and the
-banks always ready. The figures are listed in the following table (make test
-BENCH=xbar).
+The throughput was measured in the crossbar bench, with four ingresses
+sending 32-beat operations of random slots and the banks always ready. The
+figures are listed in the following table (make test BENCH=xbar).
 
-=======================================  =====================  ======================
-Traffic                                  One queue per ingress  One queue per pair
-=======================================  =====================  ======================
-Four children of a slot in lockstep      3.656 beats/cycle      3.859 beats/cycle
-Random start offsets                     3.737 beats/cycle      3.875 beats/cycle
-=======================================  =====================  ======================
+=======================================  ===================
+Traffic                                  Throughput
+=======================================  ===================
+Four children of a slot in lockstep      3.656 beats/cycle
+Random start offsets                     3.737 beats/cycle
+=======================================  ===================
 
-Both clear the 2.72 beats per cycle that the throughput target needs, and the
-per-pair queues are kept because they are faster in both cases, at the cost
-of 16 queues instead of 4.
+Both clear the 2.72 beats per cycle that the throughput target needs. One
+queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
+same bench, about 5% more, for four times the queue registers, and was
+dropped.
 
 Bank
 ====
@@ -240,7 +242,86 @@ P6     inr_track   Write-back of both tables, outputs
 A header's decision reaches its ingress six cycles after the header's
 handshake. Allocation and the quota decision are made at P5, where the state
 is final. Timer events are granted only when the control queue has room for
-everything that the events in flight may emit.
+everything that the events in flight may emit. A create command carries the
+window base from GRP_BASE in the event's sequence field, and the new context
+has that base with every entry IDLE.
+
+Slot allocation
+---------------
+
+The free list is a ring of 512 entries in RAM, filled with slots 0 to 511 by
+the initialization sweep, and its first six free entries are prefetched into
+flops. An allocation at P5 pops the head of the prefetch one cycle later, in
+the write-back stage P6.
+
+Three candidates are read at P3, two cycles before the decision, so every
+slot taken by an event ahead of the reader must be passed over on the way.
+The takers and the stage that leaves each one out are listed in the following
+table.
+
+=====  =================================================  ====================
+Stage  Left out                                           Taker
+=====  =================================================  ====================
+P3     The slot popped in the same cycle                  Event in P6
+P4     The first remaining candidate, if that event       Event in P6, which is
+       allocated                                          in P7 at the decision
+P5     The first remaining candidate, if that event       Event in P6
+       allocated
+=====  =================================================  ====================
+
+Each step is a one-place shift selected by a registered allocation flag, so
+the P5 loop gains no logic from it. The candidates never hold a slot that has
+an owner or waits in the return queue, which an assertion in inr_slot checks
+at every allocation and for every valid candidate.
+
+everything that the events in flight may emit. A retry event needs one entry
+beyond the abort reserve and an abort event needs two.
+
+Retries and aborts
+------------------
+
+The contribution that allocates a slot also arms the slot's deadline in the
+same event. The slot then carries a retry chain, or, when RETRIES is 0, the
+abort deadline alone. The track entry holds a retry budget of two bits,
+loaded at the allocation with RETRIES limited to 3, because no operation has
+more than three retry deadlines. A completion at the root and a RESULT from
+the parent arm the retention deadline, which replaces the chain. An
+allocation that also opens an entry past an IDLE base therefore arms the
+group deadline through a check event, as a root completion does.
+
+A retry or abort event acts only if the window entry of its group and
+sequence still holds its slot in COLLECT or UPWAIT and the track entry has
+its generation. It is otherwise ignored, which covers events of slots that
+were freed or reallocated since. The actions are listed in the following
+table.
+
+========  ==================================  =============================================
+Event     State                               Action
+========  ==================================  =============================================
+Retry     COLLECT, budget left                One RETRANSMIT_REQUEST, multicast to the
+                                              children mask less the arrival bitmap. The
+                                              budget drops by one
+Retry     UPWAIT, data complete, budget left  Upward resend (SEND_RESEND) read back from the
+                                              slot. The budget drops by one
+Retry     UPWAIT, not data complete           Nothing, and the budget is kept
+Retry     No budget left                      Nothing
+Abort     COLLECT or UPWAIT                   ABORT down, and up unless root, fault
+                                              ABORT_TIMEOUT, slot freed, ABORTED
+========  ==================================  =============================================
+
+A RETRANSMIT_REQUEST from the parent and a NACK for no slot or window do not
+touch the budget. The parent's request resends at once when data complete is
+set, and the NACK leaves the resend to the next retry deadline.
+
+An abort frees the slot, and the slot's release event disarms its deadline.
+Retry events that arrive between the abort and the release find the entry
+ABORTED and are ignored. A destroy leaves open operations armed, because they
+must still finish or abort within the retry bound before the closed period
+can start.
+
+The new work shares the slot and generation compare of the retention event,
+so the only addition to the P5 loop is the decrement of the budget. The
+request's bitmap and the resend fields feed only the write-back registers.
 
 Slot return
 -----------
@@ -250,14 +331,34 @@ slot itself returns through an internal release event of the highest
 priority, once the slot's outstanding sends have reached zero and every
 ingress has delivered the packets that it had accepted before the release
 (16-bit released and delivered counters per ingress, compared with a snapshot
-taken at the release). The free list is a FIFO, filled with slots 0 to 511 by
-the initialization sweep.
+taken at the release). A returned slot joins the ring behind the last free
+entry, and when the prefetch has room it is offered at P3 two cycles after
+``o_free`` is asserted.
 
-Truncation events from the ingresses and poison events from the banks (a
-four-entry queue per bank, where an event that finds the queue full is lost
-because the poisoned beats still abort the operation through the send-done)
-are looked up in an owner table that maps a slot to its group and sequence
-before they enter arbitration.
+A contribution that opens an operation while the last free slot is being
+returned therefore gets the slot or a no-slot NACK, depending on the cycle in
+which it is granted. In the pipeline bench, with the slot let go by a
+retention expiry and nothing else in flight, a contribution offered 14 or
+more cycles after the timer event got the slot and one offered earlier got
+the NACK (make test BENCH=pipe, test_alloc_meets_release).
+
+Slot events
+-----------
+
+Truncation events wait in a two-entry queue at their ingress and are taken by
+handshake. Poison events from the banks have no handshake. Each one sets the
+pending bit of its slot in a 512-bit flop array and stores its generation
+beside it, so no event is lost however many arrive. Events of one slot merge
+into one bit and the newest generation is kept, because the pipeline ignores
+an event of an older generation.
+
+The pending bits are drained in two steps. A round robin over the sixteen
+32-bit words picks a word that holds a pending bit, and in the next cycle the
+lowest pending bit of that word is cleared and its event is placed in a
+one-entry holding register. A word that has emptied in between costs one
+idle cycle. The holding register and the truncation sources are granted
+round robin, and the granted event is looked up in an owner table that maps
+a slot to its group and sequence before it enters arbitration.
 
 Egress
 ======
@@ -282,28 +383,107 @@ live deadline. The group wheel has a 1,024-entry RAM and never re-arms.
 Deadlines are compared with a free-running 32-bit cycle counter in serial
 arithmetic, and the two wheels alternate when both fire.
 
+Register File and Faults
+========================
+
+``inr_csr`` registers the address and data of each AXI4-Lite channel and
+answers one access at a time. A write of GRP_CMD captures GRP_ID, the
+children mask, GRP_CONFIG, GRP_QUOTA and GRP_BASE into the command, so the
+staging registers can be rewritten while the command is busy.
+
+A write of TIMEOUT or RETENTION is compared with the other register after the
+lower limit of 1,024, in 34 bits so that four times a value of 2^31 or more
+does not wrap. The compare against the limit and the compare against the
+written value are made in parallel, and the written value selects between
+them. A refused write answers SLVERR and leaves both registers unchanged.
+
+The fault queue holds 64 records in flops. A record from the event pipeline
+goes first, and the ingresses are served round robin in the cycles without
+one. A record of either source that meets a full queue is taken and lost,
+and FAULT_OVERFLOW counts it, so an ingress never waits on a full queue. A
+record and a pop in the same cycle both take effect. ``o_irq`` is registered
+and is high from the cycle after the queue holds a record with IRQ_ENABLE set
+until the cycle after the last record is popped or the enable is cleared.
+
+A slot holds one deadline at a time, so an operation's retry and abort
+deadlines form one chain. The re-arm RAM stores a two-bit round with each
+re-armed deadline. Rounds 0 to 2 fire as retry events and re-arm at the
+previous deadline plus TIMEOUT. Round 3 fires as an abort event and disarms
+the slot, so the abort falls four timeouts after the arm when TIMEOUT is
+unchanged. An abort armed directly (RETRIES = 0) uses a delay of four times
+TIMEOUT.
+
+A due entry that cannot fire because the event register is still held makes
+the wheel rewind to that entry and read it again. The wheel therefore waits
+while the event pipeline takes no timer events, and no deadline is passed
+over. The assertion a_due_held checks the rewind.
+
 Memories
 ========
 
-The memories behind ``inr_ram_1r1w`` are listed in the following table.
+Every array of more than 4,096 bits is built from the register-file macros
+of the ASAP7 platform, tiled in depth and width inside ``inr_ram_1r1w``.
+Smaller arrays are flop arrays with a registered read. The macros are listed
+in the following table. The wrapper takes the kind that gives the smallest
+total footprint for its size.
 
-==========================  =====  ==============  ================================
-Memory                      Count  Size            Unit
-==========================  =====  ==============  ================================
-Accumulator words           4      4,096 x 1,172   inr_bank
-Beat buffer                 4      24 x 1,024      inr_bank
-Payload queue               8      16 x 1,024+     inr_ingress (two per slice)
-Group context table         1      1,024 entries   inr_ctx
-Slot track table            1      512 entries     inr_track
-Free list and owner table   2      512 entries     inr_slot
-Pending sends               1      512 entries     inr_egress
-Slot deadlines              1      512 x 65        inr_retx
-Re-armed deadlines          1      512 x 32        inr_retx
-Group deadlines             1      1,024 x 51      inr_retx
-==========================  =====  ==============  ================================
+====================  ====  ====  ================
+Macro                 Rows  Bits  Footprint (µm)
+====================  ====  ====  ================
+fakeregfile_128x64    128   64    8.36 x 33.60
+fakeregfile_64x64     64    64    8.36 x 28.00
+fakeregfile_32x46     32    46    6.08 x 16.80
+====================  ====  ====  ================
 
-The wrapper is a behavioral model in every build so far. Mapping it to the
-platform's 128x64 register-file macros in the layout flow is not done.
+Every macro has a read port (``rclk``, ``ren_in``, ``raddr_in``,
+``rdata_out``) and a write port with a bit mask (``wclk``, ``wen_in``,
+``waddr_in``, ``wdata_in``, ``wmask_in``). Both clocks are tied to the core
+clock. The read address is sampled at the clock edge and the data leaves
+0.218 ns after that edge, so the macro's read already has the wrapper's
+one-cycle timing and no output register is added. The cost falls on the next
+stage. A read of a tiled array passes the clock-to-output delay and a
+row-select multiplexer (one level per doubling of the row count) before its
+first register. The accumulator words have 32 rows, so five levels of
+multiplexer sit in the bank's macro-output stage.
+
+Only the macro row that holds the address is enabled for a read or a write.
+The output of a macro holds its last read while ``ren_in`` is low, and the
+row select is registered with the read, so ``o_rd_data`` holds between reads
+as the flop array does. Pad bits of the last column are written with their
+mask low and never read.
+
+A read of the address written at the same edge returns the old contents.
+The flop array does this by construction and the macro models do it because
+the two ports are clocked from separate edges. The Liberty view of the macros
+states no rule for this case, so the models' rule is an assumption of the
+design.
+
+The memories behind ``inr_ram_1r1w`` and their tiling are listed in the
+following table.
+
+==========================  =====  ==============  ==========  ========
+Memory                      Count  Size            Macro       Tiles
+==========================  =====  ==============  ==========  ========
+Accumulator words           4      4,096 x 1,172   128x64      32 x 19
+Beat buffer                 4      24 x 1,024      32x46       1 x 23
+Payload queue               8      16 x 1,024      32x46       1 x 23
+Group context table         1      1,024 x 242     128x64      8 x 4
+Slot track table            1      512 x 125       128x64      4 x 2
+Free list ring              1      512 x 13        128x64      4 x 1
+Slot return table           1      512 x 77        128x64      4 x 2
+Owner table                 1      512 x 26        128x64      4 x 1
+Pending sends               1      512 x 133       128x64      4 x 3
+Slot deadlines              1      512 x 65        128x64      4 x 2
+Re-armed deadlines          1      512 x 34        128x64      4 x 1
+Group deadlines             1      1,024 x 51      128x64      8 x 1
+==========================  =====  ==============  ==========  ========
+
+Tiles are given as rows by columns of macros per memory.
+
+The project's own behavioral models of the macros are in ``rtl/macros``. They
+are listed in ``inr_macros.f``, which the file lists of simulation and lint
+include and the layout flow leaves out, because synthesis takes the macros
+as black boxes from their Liberty views.
 
 Budgets
 =======
