@@ -791,3 +791,34 @@ def test_abort_frees_slot_before_deadline():
     model.receive(contribution(8, 1, 1, x), now=5000)
     model.advance(5000 + 1024 + TIMER_LATE)
     assert model.expected[-1].kind == "retx" and model.expected[-1].header.seq == 1
+
+
+def test_scoreboard_invariants():
+    from env.scoreboard import Scoreboard
+    model = timed_leaf(root=True)
+    scoreboard = Scoreboard(model)
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=0)
+    model.receive(contribution(8, 0, 2, x), now=10)
+    multicast = model.expected[-1]
+    scoreboard.add_packet(seen(multicast, 50))
+    assert not scoreboard.report(100)
+    model.receive(contribution(8, 1, 1, x), now=200)
+    assert not scoreboard.report(200 + retry_bound(1024))
+    problems = scoreboard.report(200 + retry_bound(1024) + 1)
+    assert any("still open" in problem for problem in problems)
+
+    # A child counted twice, and a late result
+    model.operations[0].senders.append(1)
+    model.operations[0].end_seen = retry_bound(1024) + 1
+    problems = scoreboard.invariant_problems(100)
+    assert any("counted twice" in problem for problem in problems)
+    assert any("past cycle" in problem for problem in problems)
+
+    # One slot reported by two open operations
+    model.operations[0].fault = model.operations[1].fault = FaultKind.ABORT_TIMEOUT
+    model.operations[0].freed = 300
+    records = [(FaultKind.ABORT_TIMEOUT, 8, 0, 7, 0), (FaultKind.ABORT_TIMEOUT, 8, 1, 7, 0)]
+    assert scoreboard.slot_problems(records)
+    model.operations[0].freed = 150
+    assert not scoreboard.slot_problems(records)

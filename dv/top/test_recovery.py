@@ -75,7 +75,7 @@ async def test_loss_recovery(dut):
                                quota=8, rank=index)
         share = operations // group_count + (index < operations % group_count)
         groups.append(TreeGroup(inr, gid, range(share), count=1, ingress=ingress, egress=egress,
-                                child_timeout=2 * timeout, child_resends=3, parent_delay=16,
+                                child_timeout=timeout, child_resends=3, parent_delay=16,
                                 parent_timeout=3 * timeout, parent_nack=0.005))
 
     wall = time.monotonic()
@@ -85,7 +85,7 @@ async def test_loss_recovery(dut):
     limit = first + 200 * timeout
     while not all(group.finished() for group in groups) and inr.cycle < limit:
         await inr.cycles(256)
-    await inr.cycles(retry_bound(timeout))
+    await inr.cycles(TRANSIT)
     cycles = inr.cycle - first
     elapsed = time.monotonic() - wall
     for group in groups:
