@@ -211,6 +211,7 @@ class Entry:
     senders: list = field(default_factory=list)
     reduction: Reduction | None = None
     phase_packet: Expected | None = None
+    partial_packet: Expected | None = None
     result_raw: bytes = b""
     result_dtype: DType = DType.FP32
     retain_time: int = 0
@@ -558,7 +559,7 @@ class NodeModel:
                 expected.widest = widest
                 counter = Counter.RETX_REQUESTS
             else:
-                partial = entry.phase_packet
+                partial = entry.partial_packet
                 expected = self._data(group, entry, "resend", Direction.UP, group.config.parent_port,
                                       False, partial.payload, 0, same_as=partial)
                 counter = Counter.RESENDS
@@ -734,6 +735,8 @@ class NodeModel:
                                             entry.reduction.partial(), 0,
                                             discard=entry.poisoned_input,
                                             on_sent=self._sent_callback(group, entry))
+        if not group.config.root:
+            entry.partial_packet = entry.phase_packet
         self._mark(entry)
         self._emit(entry.phase_packet)
 
@@ -781,7 +784,7 @@ class NodeModel:
             group.deadline = self.now + self.retention
 
     def _emit_resend(self, group: Group, entry: Entry):
-        partial = entry.phase_packet
+        partial = entry.partial_packet
         self._emit(self._data(group, entry, "resend", Direction.UP, group.config.parent_port, False,
                               partial.payload, 0, same_as=partial))
         self.counters[Counter.RESENDS] += 1

@@ -822,3 +822,18 @@ def test_scoreboard_invariants():
     assert scoreboard.slot_problems(records)
     model.operations[0].freed = 150
     assert not scoreboard.slot_problems(records)
+
+
+def test_resend_seen_after_the_result_carries_the_partial():
+    model = timed_leaf()
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=0)
+    model.receive(contribution(8, 0, 2, x), now=10)
+    partial = model.expected[-1]
+    partial.packet = seen(partial, 40)
+    partial.on_sent(False)
+    model.receive(downward(Opcode.RESULT, 8, 0, np.full(2, 7.0, np.float32)), now=1024 - 30)
+    resend = seen(partial, 1024 - 20)
+    assert model.observe(resend)
+    assert model.expected[-1].kind == "resend"
+    assert not model.expected[-1].check(resend)
