@@ -545,9 +545,11 @@ class Inr:
         for index in range(COUNTERS):
             if index in self.loose_counters:
                 continue
-            if seen[index] != int(self.model.counters[index]):
-                problems.append(f"counter {Counter(index).name} is {seen[index]}, "
-                                f"expected {int(self.model.counters[index])}")
+            expected = int(self.model.counters[index])
+            margin = int(self.model.counter_margin[index])
+            if abs(seen[index] - expected) > margin:
+                within = f" within {margin}" if margin else ""
+                problems.append(f"counter {Counter(index).name} is {seen[index]}, expected {expected}{within}")
         overflow = await self.read(Reg.FAULT_OVERFLOW)
         if overflow:
             problems.append(f"FAULT_OVERFLOW is {overflow}")

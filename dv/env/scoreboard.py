@@ -58,7 +58,9 @@ class Scoreboard:
     def _take(self, packet) -> bool:
         # Definite packets first, so an optional one never takes a packet that is
         # owed, and among those one whose time window holds the packet
-        fitting = [expected for expected in self.pending if expected.fits(packet)]
+        fitting = [expected for expected in self.pending if expected.fits(packet)
+                   and not (expected.optional and expected.latest is not None
+                            and packet.start_cycle > expected.latest)]
         if not fitting:
             return False
 

@@ -289,6 +289,7 @@ class NodeModel:
     def reset(self):
         self.groups = {}
         self.counters = np.zeros(COUNTERS, dtype=np.int64)
+        self.counter_margin = np.zeros(COUNTERS, dtype=np.int64)
         self.faults = []
         self.expected = []
         self.ambiguous = []
@@ -570,6 +571,8 @@ class NodeModel:
             entry.retries_low += 1
             entry.retries_high += 1
             self.counters[counter] += 1
+            if counter == Counter.RESENDS:
+                self._droppable(expected, counter)
             self._emit(expected)
             return True
         entry.retries_high += 1
@@ -577,9 +580,14 @@ class NodeModel:
             expected.optional = True
             expected.alternatives = [other for other, _ in sent if other is not expected]
             expected.on_sent = self._optional_retry(entry, counter)
+            if counter == Counter.RESENDS:
+                expected.on_missing = self._unsure_drop
         for expected, _ in sent:
             self._emit(expected)
         return True
+
+    def _unsure_drop(self):
+        self.counter_margin[Counter.SEND_DROPPED] += 1
 
     def _optional_retry(self, entry: Entry, counter: Counter):
         def sent(discard: bool):
@@ -783,16 +791,27 @@ class NodeModel:
         if entry is not base and base.state == State.IDLE:
             group.deadline = self.now + self.retention
 
+    def _droppable(self, expected: Expected, counter: Counter) -> Expected:
+        """A replay or resend may find no send context, and is then counted instead."""
+        expected.optional = True
+
+        def missing():
+            self.counters[counter] -= 1
+            self.counters[Counter.SEND_DROPPED] += 1
+        expected.on_missing = missing
+        return expected
+
     def _emit_resend(self, group: Group, entry: Entry):
         partial = entry.partial_packet
-        self._emit(self._data(group, entry, "resend", Direction.UP, group.config.parent_port, False,
-                              partial.payload, 0, same_as=partial))
+        self._emit(self._droppable(self._data(group, entry, "resend", Direction.UP, group.config.parent_port,
+                                              False, partial.payload, 0, same_as=partial), Counter.RESENDS))
         self.counters[Counter.RESENDS] += 1
 
     def _replay(self, group: Group, entry: Entry, port: int):
         multicast = entry.phase_packet
-        self._emit(self._data(group, entry, "replay", Direction.DOWN, port, False,
-                              multicast.payload, entry.flags, same_as=multicast))
+        self._emit(self._droppable(self._data(group, entry, "replay", Direction.DOWN, port, False,
+                                              multicast.payload, entry.flags, same_as=multicast),
+                                   Counter.REPLAYS))
         self.counters[Counter.REPLAYS] += 1
 
     def _maybe_replay(self, group: Group, entry: Entry, port: int, duplicate: bool):
@@ -810,6 +829,8 @@ class NodeModel:
         def missing():
             if not duplicate:
                 self.counters[Counter.DUPLICATES] += 1
+            self.counter_margin[Counter.DUPLICATES] += 1
+            self.counter_margin[Counter.SEND_DROPPED] += 1
         expected.on_sent = sent
         expected.on_missing = missing
         self._emit(expected)

@@ -743,7 +743,14 @@ def test_shared_budget_and_resend():
     partial.packet = seen(partial, 1420)
     partial.on_sent(False)
     model.advance(100 + 2 * 1024 + TIMER_LATE)
-    assert model.expected[-1].kind == "resend" and not model.expected[-1].optional
+    resend = model.expected[-1]
+    assert resend.kind == "resend" and resend.latest == 100 + 2 * 1024 + TIMER_LATE
+
+    # A resend that found no send context counts as dropped
+    resend.on_missing()
+    assert model.counters[Counter.SEND_DROPPED] == 1
+    model.counters[Counter.SEND_DROPPED] = 0
+    model.counters[Counter.RESENDS] += 1
     model.advance(100 + 3 * 1024 + TIMER_LATE)
     assert model.expected[-1].kind == "resend"
     model.advance(100 + 4 * 1024 + TIMER_LATE)
