@@ -28,8 +28,9 @@ TIMER_LATE  = 96
 # Retry deadlines per operation, then the abort deadline
 RETRY_STEPS = 3
 
-# Bound from a first accepted contribution to its result or abort
+
 def retry_bound(timeout: int) -> int:
+    """Cycles from a first accepted contribution to its result or abort, at most."""
     return (RETRY_STEPS + 1) * timeout + SLOT_VISIT_PERIOD
 
 

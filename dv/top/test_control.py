@@ -150,4 +150,7 @@ async def test_retry_deadlines(dut):
             assert attempt * timeout - SLOT_VISIT_PERIOD <= offset <= attempt * timeout + TIMER_SLACK, \
                 f"group {gid}: step {attempt} came {offset} cycles after the first contribution"
         assert inr.model.state_of(gid, 0) == State.ABORTED
+    for packet in inr.arrivals.get((Opcode.RETX_REQUEST, 82, 0), []):
+        assert packet.multicast and packet.destination == 1 << 24, \
+            f"retransmit request to {packet.destination:#x}, expected the missing child 24 only"
     await inr.finish()

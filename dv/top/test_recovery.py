@@ -7,10 +7,9 @@ import time
 import cocotb
 import numpy as np
 
-from env import Inr, mask_of, slice_of
+from env import Inr, mask_of
 from env.traffic import Link, TreeGroup
-from model import (Counter, Direction, DType, FaultKind, NackReason, Opcode,
-                   Reg, State, retry_bound)
+from model import Direction, FaultKind, NackReason, Opcode, State, retry_bound
 
 # Fault kinds that report an abort
 ABORT_FAULTS = (FaultKind.ABORT_TIMEOUT, FaultKind.ABORT_RECEIVED, FaultKind.POISON, FaultKind.TRUNCATED)
