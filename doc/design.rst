@@ -325,7 +325,11 @@ A read of the address written at the same edge returns the old contents.
 The flop array does this by construction and the macro models do it because
 the two ports are clocked from separate edges. The Liberty view of the macros
 states no rule for this case, so the models' rule is an assumption of the
-design.
+design. In the unit benches the accumulator words, the group context table,
+the slot track table, the slot return table and both deadline wheels of
+``inr_retx`` are read at the edge that writes the same row. Whether each of
+them uses the data so read, or replaces it by its own bypass, has not been
+checked unit by unit.
 
 The memories behind ``inr_ram_1r1w`` and their tiling are listed in the
 following table.
