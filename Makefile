@@ -7,6 +7,7 @@ BUILD    ?= build
 TESTCASE ?=
 SEED     ?=
 BENCH    ?=
+JOBS     ?= $(shell nproc)
 
 # Shipped builds: the full design and each unit with its submodules
 UNITS    := inr_alu inr_bank inr_ingress inr_xbar inr_egress inr_ctx inr_slot \
@@ -23,19 +24,27 @@ all: lint elab test
 # Lint
 # ------------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+# The builds are independent, so they run in parallel, the slowest first
+LINT_ORDER := inr_egress inr_top $(filter-out inr_egress inr_top,$(BUILDS))
+LINT_BUILDS = $(filter $(BUILDS),$(LINT_ORDER))
+
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) -Otarget \
+	  $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 lint-verilator:
-	@set -e; for build in $(BUILDS); do \
-	  echo "verilator lint $$build"; \
-	  (cd rtl && verilator --lint-only -Wall --top-module $$build inr_lint.vlt -f $$build.f); \
-	done
+	@$(MAKE) --no-print-directory -j$(JOBS) -Otarget $(addprefix lint-verilator-,$(LINT_BUILDS))
 
 lint-slang:
-	@set -e; for build in $(BUILDS); do \
-	  echo "slang $$build"; \
-	  (cd rtl && slang --quiet --top $$build -f $$build.f); \
-	done
+	@$(MAKE) --no-print-directory -j$(JOBS) -Otarget $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%:
+	@echo "verilator lint $*"
+	@cd rtl && verilator --lint-only -Wall --top-module $* inr_lint.vlt -f $*.f
+
+lint-slang-%:
+	@echo "slang $*"
+	@cd rtl && slang --quiet --top $* -f $*.f
 
 # ------------------------------------------------------------------------------
 # Elaboration check of the whole design
@@ -52,6 +61,7 @@ elab:
 test:
 	$(if $(BENCH)$(TESTCASE),,$(PYTHON) -m pytest -q -p no:cacheprovider dv/model)
 	$(PYTHON) dv/run.py $(BENCH) \
+	  --jobs $(JOBS) \
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
 	  $(if $(SEED),--seed $(SEED)) \
 	  --build $(BUILD)/sim
@@ -63,7 +73,7 @@ test:
 MUTANT_UNITS ?= alu bank csr ctx egress fault ingress slot track xbar retx
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs 4
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)
