@@ -18,7 +18,7 @@ TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 
 DEFAULT_SEED = 11
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "outcome"]
 
 # ==============================================================================
 # Shares, classes and tests
@@ -238,7 +238,12 @@ def header(seed):
         "# Rows are only added. A row is removed only if it fails to build or its",
         "# line is gone. A survivor that eqy proves equivalent reads \"equivalent\",",
         "# followed after a colon by the nets left unmatched, and run.py repeats",
-        "# the proof. A waived row reads \"waived: <reason>\".",
+        "# the proof. A waived row reads \"waived: <reason>\". At most two rows",
+        "# are waived.",
+        "#",
+        "# The outcome column holds the result of the last recorded run",
+        "# (run.py --record). A row's line is found by its old text nearest to",
+        "# the drawn line, and a row whose text is gone fails the run.",
         "\t".join(COLUMNS),
     ]
 
@@ -252,7 +257,9 @@ def read_table():
         if line.startswith("#"):
             seed = int(match.group(1)) if match and seed is None else seed
         elif line and not line.startswith("id\t"):
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+            row = dict(zip(COLUMNS, line.split("\t")))
+            row.setdefault("outcome", "")
+            rows.append(row)
     return seed, rows
 
 
@@ -318,7 +325,7 @@ def main():
             added.append({
                 "id": f"m{next_id:02d}", "unit": unit, "file": f"rtl/{name}", "line": number,
                 "class": kind, "old": text.strip(), "new": new.strip(), "test": test_for(name),
-                "status": "active",
+                "status": "active", "outcome": "",
             })
             next_id += 1
             print(f"m{next_id - 1:02d} {unit:8} {kind:8} {operator:16} {name}:{number}")

@@ -5,12 +5,14 @@
 """Apply each row of mutants.tsv to a copy of the tree and run its test."""
 
 import argparse
+import importlib.util
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -18,15 +20,51 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "outcome"]
+
+# Old text is looked for this many lines either side of the drawn line
+SEARCH_LINES = 300
+
+# Wall-clock limit of one mutant, from its bench's build and run on the
+# unchanged tree. Running into it is no kill.
+TIME_FACTOR = 3
+TIME_MARGIN = 300
+
+
+def bench_runner():
+    """The bench runner dv/run.py, whose name this file shares."""
+    spec = importlib.util.spec_from_file_location("bench_run", ROOT / "dv" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+class RowError(Exception):
+    pass
 
 
 def read_rows():
     rows = []
     for line in TABLE.read_text().splitlines():
         if line and not line.startswith("#") and not line.startswith("id\t"):
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+            row = dict(zip(COLUMNS, line.split("\t")))
+            row.setdefault("outcome", "")
+            rows.append(row)
     return rows
+
+
+def record(outcomes):
+    """Write each row's outcome into the table's last column."""
+    lines = []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("id\t"):
+            line = "\t".join(COLUMNS)
+        elif line and not line.startswith("#"):
+            fields = line.split("\t")[:len(COLUMNS) - 1]
+            fields.append(outcomes.get(fields[0], fields[-1] if len(fields) == len(COLUMNS) else ""))
+            line = "\t".join(fields)
+        lines.append(line)
+    TABLE.write_text("\n".join(lines) + "\n")
 
 
 def call(command, folder, timeout, environment=None):
@@ -43,31 +81,37 @@ def call(command, folder, timeout, environment=None):
     return process.returncode, output
 
 
-def run_test(root, test, build, seed, timeout):
-    """Run one test of the tree at root and name the outcome."""
-    bench, name = test.split("::")
-    command = [sys.executable, str(root / "dv" / "run.py"), bench, "--testcase", name,
-               "--seed", str(seed), "--build", str(build)]
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+
+def run_tests(root, bench, names, build, seed, timeout):
+    """Build one bench of the tree at root, run the named tests, name each outcome."""
+    command = [sys.executable, str(root / "dv" / "run.py"), bench, "--testcase", ",".join(names),
+               "--seed", str(seed), "--build", str(build), "--jobs", "1"]
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir(parents=True)
     _, output = call(command, root, timeout)
     if output is None:
-        return "time-out"
+        return {name: "time-out" for name in names}, {}
     (build / "run.log").write_text(output)
 
-    # An assertion stops the simulator, and run.py then reports a build failure,
-    # so the outcome is read from the results file
-    results = build / bench / "results.xml"
-    if results.exists():
+    # An assertion stops the simulator before it writes a result, so a test
+    # without one is a failure once the build has succeeded
+    outcomes, seconds = {}, {}
+    for results in (build / bench).glob("run*/results.xml"):
         for case in ElementTree.parse(results).iter("testcase"):
-            if case.get("name") == name and case.find("skipped") is None:
+            if case.get("name") in names and case.find("skipped") is None:
                 bad = any(case.find(tag) is not None for tag in ("failure", "error"))
-                return "failed" if bad else "passed"
+                outcomes[case.get("name")] = "failed" if bad else "passed"
+                seconds[case.get("name")] = float(case.get("time") or 0.0)
     bench_text = (root / "dv" / bench / "bench.py").read_text()
     toplevel = re.search(r"TOPLEVEL\s*=\s*\"(\w+)\"", bench_text).group(1)
-    if not (build / bench / toplevel).exists():
-        return "build error"
-    return "no result"
+    built = (build / bench / toplevel).exists()
+    for name in names:
+        outcomes.setdefault(name, "failed" if built else "build error")
+    return outcomes, seconds
 
 
 def copy_tree(source, copy):
@@ -78,30 +122,55 @@ def copy_tree(source, copy):
                             ignore=shutil.ignore_patterns("__pycache__", "mutants"))
 
 
-def run_mutant(row, tree, seed, timeout):
-    copy = BUILD / row["id"]
-    copy_tree(tree, copy)
+# ==============================================================================
+# Mutants
+# ==============================================================================
 
-    # Edits above a row move its line, so old text found once in the file is
-    # taken wherever it now is. Realignment by the formatter is ignored.
-    path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    found = [index for index, text in enumerate(lines) if text.split() == row["old"].split()]
+
+def locate(row, lines):
+    """Line index of the row's old text, nearest to the drawn line.
+
+    Edits elsewhere in the file move the line, and the formatter may realign
+    it, so whitespace is ignored. Two matches at the same distance are refused.
+    """
+    wanted = row["old"].split()
     drawn = int(row["line"]) - 1
-    if drawn in found:
-        number = drawn
-    elif len(found) == 1:
-        number = found[0]
-    else:
-        return "line gone", None
+    found = [index for index, text in enumerate(lines)
+             if text.split() == wanted and abs(index - drawn) <= SEARCH_LINES]
+    if not found:
+        raise RowError(f"line gone: old text not within {SEARCH_LINES} lines of {row['file']}:{row['line']}")
+    found.sort(key=lambda index: abs(index - drawn))
+    if len(found) > 1 and abs(found[0] - drawn) == abs(found[1] - drawn):
+        raise RowError(f"old text found at lines {found[0] + 1} and {found[1] + 1}, equally near")
+    return found[0]
+
+
+def apply(row, copy):
+    path = copy / row["file"]
+    if not path.exists():
+        raise RowError(f"line gone: {row['file']} no longer exists")
+    lines = path.read_text().splitlines(keepends=True)
+    number = locate(row, lines)
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return number + 1
 
+
+def run_mutant(row, tree, seed, limit):
+    start = time.monotonic()
+    copy = BUILD / row["id"]
+    copy_tree(tree, copy)
+    try:
+        line = apply(row, copy)
+    except RowError as error:
+        return str(error), None, time.monotonic() - start
     if row["status"].startswith("equivalent"):
-        return prove(row, tree, copy, timeout), number + 1
-    outcome = run_test(copy, row["test"], copy / "build", seed, timeout)
-    return {"failed": "killed", "passed": "survived"}.get(outcome, outcome), number + 1
+        return prove(row, tree, copy, limit), line, time.monotonic() - start
+    bench, name = row["test"].split("::")
+    outcomes, _ = run_tests(copy, bench, [name], copy / "build", seed, limit)
+    outcome = {"failed": "killed", "passed": "survived"}.get(outcomes[name], outcomes[name])
+    return outcome, line, time.monotonic() - start
 
 
 def read_filelist(path):
@@ -137,14 +206,21 @@ def prove(row, tree, copy, timeout):
     return "equivalent" if returncode == 0 else "not proved"
 
 
+# ==============================================================================
+# Main
+# ==============================================================================
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--units", nargs="*", default=[])
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--jobs", type=int, default=bench_runner().default_jobs())
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of a baseline run")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--record", action="store_true", help="write the outcomes into mutants.tsv")
     args = parser.parse_args()
+    started = time.monotonic()
 
     rows = [row for row in read_rows()
             if (not args.ids or row["id"] in args.ids)
@@ -152,32 +228,72 @@ def main():
     if not rows:
         print("no rows selected")
         return 1
+
     # One snapshot feeds the baselines and every mutant, so edits made to the
     # tree during a run reach none of them
     tree = BUILD / "tree"
     copy_tree(ROOT, tree)
 
-    # Each named test must pass on the unchanged RTL before a failure counts as a kill
+    # Each named test must pass on the unchanged tree before a failure counts
+    # as a kill. The tests of one bench share a build.
     tests = sorted({row["test"] for row in rows if not row["status"].startswith("equivalent")})
+    benches = {}
+    for test in tests:
+        bench, name = test.split("::")
+        benches.setdefault(bench, []).append(name)
+    base, base_seconds = {}, {}
+
+    def baseline(bench):
+        start = time.monotonic()
+        outcomes, _ = run_tests(tree, bench, benches[bench], BUILD / "base" / bench,
+                                args.seed, args.timeout)
+        return bench, outcomes, time.monotonic() - start
+
     with ThreadPoolExecutor(args.jobs) as pool:
-        base = dict(zip(tests, pool.map(
-            lambda test: run_test(tree, test, BUILD / "base" / test.replace("::", "__"),
-                                  args.seed, args.timeout), tests)))
-        results = list(pool.map(
-            lambda row: run_mutant(row, tree, args.seed, args.timeout)
-            if base.get(row["test"], "passed") == "passed" else ("no baseline", None), rows))
+        for bench, outcomes, seconds in pool.map(baseline, benches):
+            for name, outcome in outcomes.items():
+                base[f"{bench}::{name}"] = outcome
+                base_seconds[f"{bench}::{name}"] = seconds
+        base_time = time.monotonic() - started
+
+        # Units whose named test fails on the unchanged tree are left out, and
+        # that counts as a failure unless the README lists the test
+        listed = bench_runner().known_issues()
+
+        def work(row):
+            test = row["test"]
+            if not row["status"].startswith("equivalent") and base.get(test) != "passed":
+                bench, name = test.split("::")
+                note = "known issue" if (bench, name) in listed else "no baseline"
+                return f"{note} ({base.get(test)})", None, 0.0
+            limit = int(TIME_FACTOR * base_seconds.get(test, args.timeout) + TIME_MARGIN)
+            return run_mutant(row, tree, args.seed, limit)
+
+        results = list(pool.map(work, rows))
 
     # Summary
     failing = 0
-    print(f"{'id':4} {'unit':8} {'class':8} {'result':22} {'test':40} line")
-    for row, (result, line) in zip(rows, results):
+    print(f"{'id':4} {'unit':8} {'class':8} {'result':24} {'s':>5} {'test':40} line")
+    for row, (result, line, seconds) in zip(rows, results):
         waived = row["status"].startswith("waived")
-        note = " (waived)" if waived and result not in ("killed", "equivalent") else ""
+        passing = result in ("killed", "equivalent") or result.startswith("known issue")
+        note = " (waived)" if waived and not passing else ""
         moved = f" (drawn at {row['line']})" if line and line != int(row["line"]) else ""
-        print(f"{row['id']:4} {row['unit']:8} {row['class']:8} {result + note:22} "
+        print(f"{row['id']:4} {row['unit']:8} {row['class']:8} {result + note:24} {seconds:5.0f} "
               f"{row['test']:40} {row['file']}:{line or row['line']}{moved}")
-        failing += result not in ("killed", "equivalent") and not waived
-    killed = sum(result == "killed" for result, _ in results)
+        failing += not passing and not waived
+    for row, (result, _, _) in zip(rows, results):
+        if result.startswith("line gone") or result == "build error":
+            print(f"ROW {row['id']}: {result}. Remove the row from mutants.tsv.")
+    killed = sum(result == "killed" for result, _, _ in results)
+    waivers = sum(row["status"].startswith("waived") for row in read_rows())
+    if waivers > 2:
+        print(f"{waivers} waived rows, at most two are allowed")
+        failing += 1
+    if args.record:
+        record({row["id"]: result for row, (result, _, _) in zip(rows, results)})
+    total = time.monotonic() - started
+    print(f"baselines {base_time:.0f} s, all mutants {total:.0f} s on {args.jobs} jobs")
     print(f"{killed} of {len(rows)} killed, {failing} neither killed, proved equivalent nor waived")
     return 1 if failing else 0
 
