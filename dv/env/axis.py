@@ -62,6 +62,7 @@ class IngressSource:
         self.queue = deque()
         self.current = None
         self.driving = False
+        self.valid_driven = 0
         self.accepted_beats = 0
         self.accepted_payload_bytes = 0
         self.idle()
@@ -71,6 +72,7 @@ class IngressSource:
         self.data.value = 0
         self.keep.value = 0
         self.last.value = 0
+        self.valid_driven = 0
         self.driving = False
 
     def flush(self):
@@ -112,22 +114,25 @@ class IngressSource:
         if self.driving:
             return
         if self.current is None:
-            if not self.queue:
-                self.valid.value = 0
-                return
-            if self.queue[0].hold_first:
-                self.valid.value = 0
+            if not self.queue or self.queue[0].hold_first:
+                self.set_valid(0)
                 return
             self.current = self.queue.popleft()
         if self.gaps():
+            # The wide payload is written once per beat, never in idle cycles
             word, keep, last = self.current.words[self.current.next_beat]
             self.data.value = word
             self.keep.value = keep
             self.last.value = last
-            self.valid.value = 1
+            self.set_valid(1)
             self.driving = True
         else:
-            self.valid.value = 0
+            self.set_valid(0)
+
+    def set_valid(self, value: int):
+        if value != self.valid_driven:
+            self.valid.value = value
+            self.valid_driven = value
 
 
 # ------------------------------------------------------------------------------
@@ -168,16 +173,23 @@ class EgressSink:
                                             f"a handshake at cycle {cycle}")
             self.held = None
             return None
-        word = (self.data.value.to_unsigned(), self.keep.value.to_unsigned(),
-                int(self.last.value), self.user.value.to_unsigned())
-        if self.held is not None and self.held != word:
-            self.protocol_errors.append(f"egress {self.index}: beat changed while stalled "
-                                        f"at cycle {cycle}")
-        if not self.ready_driven:
-            self.held = word
-            return None
+
+        # Stalled beats are compared as bit strings, and only an accepted beat
+        # is converted to integers
+        values = (self.data.value, self.keep.value, self.last.value, self.user.value)
+        if self.held is not None or not self.ready_driven:
+            word = tuple(str(value) for value in values)
+            if self.held is not None and self.held != word:
+                self.protocol_errors.append(f"egress {self.index}: beat changed while stalled "
+                                            f"at cycle {cycle}")
+            if not self.ready_driven:
+                self.held = word
+                return None
         self.held = None
-        data, keep, last, user = word
+        data = values[0].to_unsigned()
+        keep = values[1].to_unsigned()
+        last = int(values[2])
+        user = values[3].to_unsigned()
         if not self.beats:
             self.start_cycle = cycle
             self.tuser = user
@@ -197,5 +209,7 @@ class EgressSink:
         return packet
 
     def drive(self):
-        self.ready_driven = int(self.backpressure())
-        self.ready.value = self.ready_driven
+        ready = 1 if self.backpressure.on_probability >= 1.0 else int(self.backpressure())
+        if ready != self.ready_driven:
+            self.ready.value = ready
+            self.ready_driven = ready

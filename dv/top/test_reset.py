@@ -22,6 +22,9 @@ class PortWatch:
         self.phase = "run"
         self.problems = []
         self.release = None
+        self.rx_ready = [getattr(self.dut, f"o_rx{index}_tready") for index in range(SLICES)]
+        self.tx_valid = [getattr(self.dut, f"o_tx{index}_tvalid") for index in range(SLICES)]
+        self.axil_ready = {name: getattr(self.dut, f"o_axil_{name}") for name in ("awready", "wready", "arready")}
         inr.cycle_hooks.append(self)
 
     def sweep(self, release: int):
@@ -35,17 +38,16 @@ class PortWatch:
         if self.phase == "sweep" and cycle - self.release >= SWEEP_CYCLES:
             self.phase = "run"
             return
-        dut = self.dut
         for index in range(SLICES):
-            if int(getattr(dut, f"o_rx{index}_tready").value):
+            if int(self.rx_ready[index].value):
                 self.problems.append(f"cycle {cycle} ({self.phase}): TREADY of ingress {index} high")
-            if int(getattr(dut, f"o_tx{index}_tvalid").value):
+            if int(self.tx_valid[index].value):
                 self.problems.append(f"cycle {cycle} ({self.phase}): TVALID of egress {index} high")
-        if int(dut.o_irq.value):
+        if int(self.dut.o_irq.value):
             self.problems.append(f"cycle {cycle} ({self.phase}): o_irq high")
         if self.phase == "reset":
-            for name in ("awready", "wready", "arready"):
-                if int(getattr(dut, f"o_axil_{name}").value):
+            for name, ready in self.axil_ready.items():
+                if int(ready.value):
                     self.problems.append(f"cycle {cycle}: {name.upper()} high during reset")
         del self.problems[20:]
 
@@ -87,7 +89,7 @@ async def test_reset_mid_traffic(dut):
     reset = cocotb.start_soon(inr.reset(length=8))
     await inr.edge
     for source in inr.sources:
-        source.valid.value = 1
+        source.set_valid(1)
     await reset
     watch.sweep(inr.cycle)
     while not await inr.read(Reg.STATUS) & 1:
