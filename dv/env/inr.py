@@ -34,7 +34,7 @@ OKAY            = 0
 SLVERR          = 2
 
 # Timers long enough that no retry or retention fires unless a test asks for it
-QUIET_TIMEOUT   = 1 << 20
+QUIET_TIMEOUT   = 1 << 18
 QUIET_RETENTION = 1 << 20
 
 
@@ -121,12 +121,15 @@ class Inr:
         self.log.info("seed %d", self.seed)
 
     async def configure(self, timeout=QUIET_TIMEOUT, retention=QUIET_RETENTION, irq=True):
-        if timeout is not None:
-            await self.write(Reg.TIMEOUT, timeout)
-            self.model.write_timer("timeout", timeout)
-        if retention is not None:
-            await self.write(Reg.RETENTION, retention)
-            self.model.write_timer("retention", retention)
+        # RETENTION must stay at least four times TIMEOUT after each write, so
+        # a retention that grows past the old limit is written first
+        timers = [("timeout", Reg.TIMEOUT, timeout), ("retention", Reg.RETENTION, retention)]
+        if retention is not None and retention >= 4 * self.model.timeout:
+            timers.reverse()
+        for name, address, value in timers:
+            if value is not None:
+                await self.write(address, value)
+                self.model.write_timer(name, value)
         await self.write(Reg.IRQ_ENABLE, int(irq))
 
     async def _run(self):
@@ -222,7 +225,7 @@ class Inr:
             assert self.cycle - start < COMMAND_TIMEOUT, f"group command {Command(command).name} stayed busy"
 
     async def group_create(self, gid: int, children: int, parent_port: int = 0, root: bool = True,
-                           dtype="fp32", op="sum", quota: int = 0, rank: int = 0):
+                           dtype="fp32", op="sum", quota: int = 0, rank: int = 0, base: int = 0):
         # Raw integer codes pass through, so that invalid ones can be tried
         dtype = DTYPE_NAMES[dtype] if isinstance(dtype, str) else int(dtype)
         operator = OPERATOR_NAMES[op] if isinstance(op, str) else int(op)
@@ -233,10 +236,11 @@ class Inr:
             await self.write(Reg.GRP_CHILDREN_HI, children >> 32)
             await self.write(Reg.GRP_CONFIG, group_config_word(parent_port, rank, root, dtype, operator))
             await self.write(Reg.GRP_QUOTA, quota)
+            await self.write(Reg.GRP_BASE, base)
             word = await self._command(gid, Command.CREATE)
             _, status, _ = group_status_fields(word)
             self.model.advance(self.cycle)
-            expected = self.model.create(gid, config)
+            expected = self.model.create(gid, config, base)
         assert status == expected, f"create of group {gid} gave status {status}, expected {expected.name}"
         return CommandStatus(status)
 

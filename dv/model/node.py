@@ -192,7 +192,8 @@ class Group:
     deadline: int | None = None
 
     def __post_init__(self):
-        self.entries = [Entry(seq=index) for index in range(WINDOW)]
+        self.entries = [Entry(seq=(self.base + (index - self.base) % WINDOW) % SEQUENCE_RANGE)
+                        for index in range(WINDOW)]
 
     def distance(self, seq: int) -> int:
         return (seq - self.base) % SEQUENCE_RANGE
@@ -262,7 +263,7 @@ class NodeModel:
     # Group commands
     # --------------------------------------------------------------------------
 
-    def create(self, gid: int, config: GroupConfig) -> CommandStatus:
+    def create(self, gid: int, config: GroupConfig, base: int = 0) -> CommandStatus:
         group = self.groups.get(gid)
         if group is not None and group.state == GroupState.ACTIVE:
             return CommandStatus.EXISTS
@@ -272,7 +273,7 @@ class NodeModel:
             return CommandStatus.BAD_CONFIG
         if config.quota > self.unreserved():
             return CommandStatus.NO_QUOTA
-        self.groups[gid] = Group(gid=gid, config=config)
+        self.groups[gid] = Group(gid=gid, config=config, base=base)
         return CommandStatus.OK
 
     def destroy(self, gid: int) -> CommandStatus:

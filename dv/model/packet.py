@@ -170,6 +170,7 @@ class Reg(IntEnum):
     GRP_QUOTA       = 0x110
     GRP_CMD         = 0x114
     GRP_STATUS      = 0x118
+    GRP_BASE        = 0x11C
     FAULT_HEAD0     = 0x200
     FAULT_HEAD1     = 0x204
     FAULT_HEAD2     = 0x208

@@ -114,7 +114,7 @@ async def test_reset_mid_traffic(dut):
 async def test_access_after_reset(dut):
     """An access on every port in the first cycle after reset ends."""
     inr = Inr(dut)
-    await inr.start(retention=5000, timeout=3000, irq=False)
+    await inr.start(retention=5000, timeout=1250, irq=False)
     await inr.group_create(gid=77, children=mask_of([1, 17, 33, 49]), root=True, quota=4)
     watch = PortWatch(inr)
 

@@ -284,24 +284,23 @@ async def test_window_edges(dut):
     await inr.finish()
 
 
-@cocotb.test(timeout_time=900, timeout_unit="ms")
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_sequence_wraparound(dut):
     """Sequence numbers of one group run through 65,535 and back to 0."""
-    inr = Inr(dut, watchdog=20_000_000)
-    await inr.start()
-    await inr.group_create(gid=50, children=mask_of([12]), root=True, quota=8)
+    inr = await started(dut)
+    first = 65536 - 20
+    total = 40
+    await inr.group_create(gid=50, children=mask_of([12]), root=True, quota=8, base=first)
     one = np.ones(1, np.float32)
-    total = 65536 + 16
     for step in range(total):
+        seq = (first + step) % 65536
         if step >= 4:
-            await inr.wait_multicast(50, (step - 4) % 65536)
-            inr.forget(Opcode.RESULT, 50, (step - 4) % 65536)
-        await inr.contribute(port=12, gid=50, seq=step % 65536, data=one, wait=False)
-        if step % 4096 == 0:
-            inr.log.info("operation %d at cycle %d", step, inr.cycle)
+            await inr.wait_multicast(50, (seq - 4) % 65536)
+        await inr.contribute(port=12, gid=50, seq=seq, data=one, wait=False)
     await inr.wait_idle()
-    assert inr.model.groups[50].base == (total - 4) % 65536
-    transfer = await inr.contribute(port=12, gid=50, seq=(total - 5) % 65536, data=one)
+    end = (first + total) % 65536
+    assert inr.model.groups[50].base == (end - 4) % 65536
+    transfer = await inr.contribute(port=12, gid=50, seq=(end - 5) % 65536, data=one)
     assert transfer.outcome.action == "nack_stale"
     await inr.finish()
 
