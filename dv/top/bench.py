@@ -5,7 +5,7 @@
 TOPLEVEL      = "inr_top"
 FILELISTS     = ["inr_top.f"]
 EXTRA_SOURCES = ["public.vlt", "inr_handshake_check.sv", "inr_top_check.sv"]
-TEST_MODULES  = ["test_top", "test_control", "test_reset", "test_perf"]
+TEST_MODULES  = ["test_top", "test_control", "test_reset", "test_perf", "test_backpressure"]
 PARALLEL      = True
 
 # The tests reach the ports only, which public.vlt opens. Everything inside

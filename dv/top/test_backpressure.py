@@ -1,0 +1,119 @@
+# ==============================================================================
+# test_backpressure.py : egress stalled past every send context
+# ==============================================================================
+
+import cocotb
+
+from env import SLICES, Inr, mask_of, slice_of
+from env.data import exact_values
+from model import Counter, DType, Opcode, counter_address
+
+SEND_CONTEXTS  = 8
+STALL_GROUPS   = [10, 11, 12, 13, 14, 15]
+RETAIN_GROUP   = 16
+NONROOT_GROUP  = 20
+PARENT_PORT    = 63
+COUNTS         = [24, 200, 1, 1024]
+
+
+def root_children(index: int) -> list:
+    """Two children per group on neighbouring slices, so every egress port is used."""
+    return [16 * (index % SLICES) + index, 16 * ((index + 1) % SLICES) + 8 + index]
+
+
+def egress_valid(dut) -> list:
+    return [int(getattr(dut, f"o_tx{index}_tvalid").value) for index in range(SLICES)]
+
+
+async def complete(inr, gid: int, seq: int, ports, count: int):
+    """Every child's contribution to one operation, as (ingress, transfer)."""
+    transfers = []
+    for port in ports:
+        data = exact_values(inr.np_rng, DType.FP32, count)
+        transfers.append((slice_of(port), await inr.contribute(port, gid, seq, data, wait=False)))
+    return transfers
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_egress_backpressure(dut):
+    """TREADY low on every egress past the send contexts, then drained."""
+    inr = Inr(dut)
+    await inr.start()
+
+    # Groups
+    for index, gid in enumerate(STALL_GROUPS + [RETAIN_GROUP]):
+        await inr.group_create(gid=gid, children=mask_of(root_children(index)), root=True,
+                               dtype="fp32", op="sum", quota=8)
+    nonroot_ports = [5, 37]
+    await inr.group_create(gid=NONROOT_GROUP, children=mask_of(nonroot_ports), parent_port=PARENT_PORT,
+                           root=False, dtype="fp32", op="sum", quota=8, rank=3)
+
+    # One operation in RETAIN and one in UPWAIT before the stall
+    retained_ports = root_children(len(STALL_GROUPS))
+    retained = [exact_values(inr.np_rng, DType.FP32, 24) for _ in retained_ports]
+    for port, data in zip(retained_ports, retained):
+        await inr.contribute(port, RETAIN_GROUP, 0, data)
+    await inr.wait_multicast(RETAIN_GROUP, 0)
+    await complete(inr, NONROOT_GROUP, 0, nonroot_ports, 100)
+    partial = await inr.expect_up(NONROOT_GROUP, 0)
+    await inr.wait_idle()
+
+    # Stall every egress port
+    inr.set_backpressure(0.0)
+    await inr.cycles(4)
+    seen = len(inr.scoreboard.history)
+
+    # More completions than send contexts, on all four ingresses. A child
+    # never runs more than four operations ahead of the results it has seen.
+    transfers = []
+    for seq, count in enumerate(COUNTS):
+        for index, gid in enumerate(STALL_GROUPS):
+            transfers += await complete(inr, gid, seq, root_children(index), count)
+    accepted = [0] * SLICES
+    completions = 0
+    for ingress, transfer in transfers:
+        await inr.wait_transfer(transfer, timeout=5_000)
+        accepted[ingress] += 1
+        completions += transfer.outcome.action == "complete"
+    assert all(accepted), f"packets taken per ingress {accepted}"
+    assert completions > SEND_CONTEXTS, f"{completions} completions, not more than {SEND_CONTEXTS} contexts"
+    await inr.cycles(200)
+    assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
+    assert all(egress_valid(dut)), f"egress TVALID {egress_valid(dut)} with every context taken"
+
+    # A replay and a resend that find no context are dropped
+    replay = await inr.contribute(retained_ports[0], RETAIN_GROUP, 0, retained[0])
+    assert replay.outcome.action == "replay", replay.outcome
+    resend = await inr.parent_control(Opcode.RETX_REQUEST, NONROOT_GROUP, 0)
+    assert resend.outcome.action == "resend", resend.outcome
+    await inr.cycles(200)
+    assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
+
+    # The model has no send contexts, so the test takes the two dropped sends
+    # off the scoreboard and moves them from the sent counters to SEND_DROPPED
+    dropped = [expected for expected in inr.scoreboard.pending if expected.kind in ("replay", "resend")]
+    assert len(dropped) == 2, [expected.describe() for expected in dropped]
+    for expected in dropped:
+        inr.scoreboard.pending.remove(expected)
+        inr.model.counters[Counter.REPLAYS if expected.kind == "replay" else Counter.RESENDS] -= 1
+        inr.model.counters[Counter.SEND_DROPPED] += 1
+    seen_dropped = await inr.read(counter_address(Counter.SEND_DROPPED))
+    assert seen_dropped == len(dropped), f"SEND_DROPPED is {seen_dropped}, expected {len(dropped)}"
+
+    # Drain
+    inr.set_backpressure(1.0)
+    await inr.wait_idle(timeout=20_000)
+    assert not inr.scoreboard.pending, f"{len(inr.scoreboard.pending)} packets still missing after the drain"
+
+    # The senders retry with contexts free
+    inr.forget(Opcode.RESULT, RETAIN_GROUP, 0)
+    replay = await inr.contribute(retained_ports[0], RETAIN_GROUP, 0, retained[0])
+    assert replay.outcome.action == "replay", replay.outcome
+    await inr.wait_replay(RETAIN_GROUP, 0, retained_ports[0])
+    inr.forget(Opcode.CONTRIBUTION, NONROOT_GROUP, 0)
+    resend = await inr.parent_control(Opcode.RETX_REQUEST, NONROOT_GROUP, 0)
+    assert resend.outcome.action == "resend", resend.outcome
+    await inr.expect_up(NONROOT_GROUP, 0)
+    await inr.parent_result(NONROOT_GROUP, 0, partial)
+    await inr.wait_multicast(NONROOT_GROUP, 0)
+    await inr.finish()
