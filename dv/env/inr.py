@@ -122,7 +122,10 @@ class Inr:
 
     async def configure(self, timeout=QUIET_TIMEOUT, retention=QUIET_RETENTION, irq=True):
         # RETENTION must stay at least four times TIMEOUT after each write, so
-        # a retention that grows past the old limit is written first
+        # the quiet timeout gives way to a short retention, and a retention
+        # that grows past the old limit is written first
+        if timeout == QUIET_TIMEOUT and retention is not None:
+            timeout = min(timeout, retention // 4)
         timers = [("timeout", Reg.TIMEOUT, timeout), ("retention", Reg.RETENTION, retention)]
         if retention is not None and retention >= 4 * self.model.timeout:
             timers.reverse()
