@@ -86,21 +86,31 @@ def call(command, folder, timeout, environment=None):
 # ==============================================================================
 
 
-def run_tests(root, bench, names, build, seed, timeout):
-    """Build one bench of the tree at root, run the named tests, name each outcome."""
+def run_tests(root, bench, names, build, seed, timeout, reuse=False):
+    """Build one bench of the tree at root, run the named tests, name each outcome.
+
+    With reuse, a build in the folder that is newer than its sources is kept.
+    """
     command = [sys.executable, str(root / "dv" / "run.py"), bench, "--testcase", ",".join(names),
                "--seed", str(seed), "--build", str(build), "--jobs", "1"]
-    shutil.rmtree(build, ignore_errors=True)
-    build.mkdir(parents=True)
+    if reuse:
+        command.append("--no-rebuild")
+    else:
+        shutil.rmtree(build, ignore_errors=True)
+    build.mkdir(parents=True, exist_ok=True)
+    start = time.time()
     _, output = call(command, root, timeout)
     if output is None:
         return {name: "time-out" for name in names}, {}
-    (build / "run.log").write_text(output)
+    (build / f"run_{bench}.log").write_text(output)
 
     # An assertion stops the simulator before it writes a result, so a test
-    # without one is a failure once the build has succeeded
+    # without one is a failure once the build has succeeded. Results of
+    # earlier runs in a kept build are passed over.
     outcomes, seconds = {}, {}
     for results in (build / bench).glob("run*/results.xml"):
+        if results.stat().st_mtime < start:
+            continue
         for case in ElementTree.parse(results).iter("testcase"):
             if case.get("name") in names and case.find("skipped") is None:
                 bad = any(case.find(tag) is not None for tag in ("failure", "error"))
@@ -219,6 +229,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of a baseline run")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--record", action="store_true", help="write the outcomes into mutants.tsv")
+    parser.add_argument("--reuse-build", default=None,
+                        help="build folder of the benches (make test), kept for the baselines when current")
     args = parser.parse_args()
     started = time.monotonic()
 
@@ -245,8 +257,12 @@ def main():
 
     def baseline(bench):
         start = time.monotonic()
-        outcomes, _ = run_tests(tree, bench, benches[bench], BUILD / "base" / bench,
-                                args.seed, args.timeout)
+        if args.reuse_build:
+            outcomes, _ = run_tests(tree, bench, benches[bench], Path(args.reuse_build).resolve(),
+                                    args.seed, args.timeout, reuse=True)
+        else:
+            outcomes, _ = run_tests(tree, bench, benches[bench], BUILD / "base" / bench,
+                                    args.seed, args.timeout)
         return bench, outcomes, time.monotonic() - start
 
     with ThreadPoolExecutor(args.jobs) as pool:
@@ -266,7 +282,10 @@ def main():
                 bench, name = test.split("::")
                 note = "known issue" if (bench, name) in listed else "no baseline"
                 return f"{note} ({base.get(test)})", None, 0.0
-            limit = int(TIME_FACTOR * base_seconds.get(test, args.timeout) + TIME_MARGIN)
+            # A kept baseline build took no time, so the mutant's own build is
+            # allowed the baseline limit on top
+            allowance = args.timeout if args.reuse_build else 0
+            limit = int(TIME_FACTOR * base_seconds.get(test, args.timeout) + TIME_MARGIN + allowance)
             return run_mutant(row, tree, args.seed, limit)
 
         results = list(pool.map(work, rows))
