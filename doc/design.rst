@@ -88,26 +88,28 @@ deep, the fault-record queue four and the truncation-event queue two.
 Crossbar
 ========
 
-The crossbar keeps one queue of two beats per (ingress, bank) pair and a
-two-entry output queue per bank, for about two cycles of latency. Each bank
-grants one ingress per cycle, round robin from the ingress after the last
-winner. An ingress is ready when every one of its queues has room.
+The crossbar keeps one queue of two beats per ingress and a two-entry output
+queue per bank, for about two cycles of latency. The bank of a beat is
+computed as it enters the queue and is stored beside it. Each bank grants one
+ingress per cycle, round robin from the ingress after the last winner, and
+the granted head leaves its queue. A head that waits for a busy bank blocks
+the beats behind it.
 
-One queue per ingress was measured against one per pair in the crossbar
-bench, with four ingresses sending 32-beat operations of random slots and the
-banks always ready. The figures are listed in the following table (make test
-BENCH=xbar).
+The throughput was measured in the crossbar bench, with four ingresses
+sending 32-beat operations of random slots and the banks always ready. The
+figures are listed in the following table (make test BENCH=xbar).
 
-=======================================  =====================  ======================
-Traffic                                  One queue per ingress  One queue per pair
-=======================================  =====================  ======================
-Four children of a slot in lockstep      3.656 beats/cycle      3.859 beats/cycle
-Random start offsets                     3.737 beats/cycle      3.875 beats/cycle
-=======================================  =====================  ======================
+=======================================  ===================
+Traffic                                  Throughput
+=======================================  ===================
+Four children of a slot in lockstep      3.656 beats/cycle
+Random start offsets                     3.737 beats/cycle
+=======================================  ===================
 
-Both clear the 2.72 beats per cycle that the throughput target needs, and the
-per-pair queues are kept because they are faster in both cases, at the cost
-of 16 queues instead of 4.
+Both clear the 2.72 beats per cycle that the throughput target needs. One
+queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
+same bench, about 5% more, for four times the queue registers, and was
+dropped.
 
 Bank
 ====
@@ -191,9 +193,7 @@ At a node that is not the root every word is already final from the upward
 partial when the parent's RESULT arrives. The store therefore also sets a
 stored bit, and a result multicast takes a read-back only from a word that is
 final and stored, reading the word again otherwise. The read-back response
-has no field for the bit, so a stored word answers with the saturated flag
-alone, a code that no merge produces (the ALU asserts that merges never raise
-saturated).
+carries the bit in a field of its own (``stored``).
 
 ALU
 ===
@@ -271,6 +271,55 @@ Each step is a one-place shift selected by an allocation flag that is
 registered ahead of the stage, so no search enters the P5 loop. The candidates never hold a slot that has
 an owner or waits in the return queue, which an assertion in inr_slot checks
 at every allocation and for every valid candidate.
+
+everything that the events in flight may emit. A retry event needs one entry
+beyond the abort reserve and an abort event needs two.
+
+Retries and aborts
+------------------
+
+The contribution that allocates a slot also arms the slot's deadline in the
+same event. The slot then carries a retry chain, or, when RETRIES is 0, the
+abort deadline alone. The track entry holds a retry budget of two bits,
+loaded at the allocation with RETRIES limited to 3, because no operation has
+more than three retry deadlines. A completion at the root and a RESULT from
+the parent arm the retention deadline, which replaces the chain. An
+allocation that also opens an entry past an IDLE base therefore arms the
+group deadline through a check event, as a root completion does.
+
+A retry or abort event acts only if the window entry of its group and
+sequence still holds its slot in COLLECT or UPWAIT and the track entry has
+its generation. It is otherwise ignored, which covers events of slots that
+were freed or reallocated since. The actions are listed in the following
+table.
+
+========  ==================================  =============================================
+Event     State                               Action
+========  ==================================  =============================================
+Retry     COLLECT, budget left                One RETRANSMIT_REQUEST, multicast to the
+                                              children mask less the arrival bitmap. The
+                                              budget drops by one
+Retry     UPWAIT, data complete, budget left  Upward resend (SEND_RESEND) read back from the
+                                              slot. The budget drops by one
+Retry     UPWAIT, not data complete           Nothing, and the budget is kept
+Retry     No budget left                      Nothing
+Abort     COLLECT or UPWAIT                   ABORT down, and up unless root, fault
+                                              ABORT_TIMEOUT, slot freed, ABORTED
+========  ==================================  =============================================
+
+A RETRANSMIT_REQUEST from the parent and a NACK for no slot or window do not
+touch the budget. The parent's request resends at once when data complete is
+set, and the NACK leaves the resend to the next retry deadline.
+
+An abort frees the slot, and the slot's release event disarms its deadline.
+Retry events that arrive between the abort and the release find the entry
+ABORTED and are ignored. A destroy leaves open operations armed, because they
+must still finish or abort within the retry bound before the closed period
+can start.
+
+The new work shares the slot and generation compare of the retention event,
+so the only addition to the P5 loop is the decrement of the budget. The
+request's bitmap and the resend fields feed only the write-back registers.
 
 Slot return
 -----------
@@ -357,29 +406,85 @@ record and a pop in the same cycle both take effect. ``o_irq`` is registered
 and is high from the cycle after the queue holds a record with IRQ_ENABLE set
 until the cycle after the last record is popped or the enable is cleared.
 
+A slot holds one deadline at a time, so an operation's retry and abort
+deadlines form one chain. The re-arm RAM stores a two-bit round with each
+re-armed deadline. Rounds 0 to 2 fire as retry events and re-arm at the
+previous deadline plus TIMEOUT. Round 3 fires as an abort event and disarms
+the slot, so the abort falls four timeouts after the arm when TIMEOUT is
+unchanged. An abort armed directly (RETRIES = 0) uses a delay of four times
+TIMEOUT.
+
+A due entry that cannot fire because the event register is still held makes
+the wheel rewind to that entry and read it again. The wheel therefore waits
+while the event pipeline takes no timer events, and no deadline is passed
+over. The assertion a_due_held checks the rewind.
+
 Memories
 ========
 
-The memories behind ``inr_ram_1r1w`` are listed in the following table.
+Every array of more than 4,096 bits is built from the register-file macros
+of the ASAP7 platform, tiled in depth and width inside ``inr_ram_1r1w``.
+Smaller arrays are flop arrays with a registered read. The macros are listed
+in the following table. The wrapper takes the kind that gives the smallest
+total footprint for its size.
 
-==========================  =====  ==============  ================================
-Memory                      Count  Size            Unit
-==========================  =====  ==============  ================================
-Accumulator words           4      4,096 x 1,172   inr_bank
-Beat buffer                 4      24 x 1,024      inr_bank
-Payload queue               8      16 x 1,024+     inr_ingress (two per slice)
-Group context table         1      1,024 entries   inr_ctx
-Slot track table            1      512 entries     inr_track
-Free ring and return queue  2      512 entries     inr_slot
-Slot owners                 1      512 x 26        inr_slot
-Pending sends               1      512 entries     inr_egress
-Slot deadlines              1      512 x 65        inr_retx
-Re-armed deadlines          1      512 x 32        inr_retx
-Group deadlines             1      1,024 x 51      inr_retx
-==========================  =====  ==============  ================================
+====================  ====  ====  ================
+Macro                 Rows  Bits  Footprint (µm)
+====================  ====  ====  ================
+fakeregfile_128x64    128   64    8.36 x 33.60
+fakeregfile_64x64     64    64    8.36 x 28.00
+fakeregfile_32x46     32    46    6.08 x 16.80
+====================  ====  ====  ================
 
-The wrapper is a behavioral model in every build so far. Mapping it to the
-platform's 128x64 register-file macros in the layout flow is not done.
+Every macro has a read port (``rclk``, ``ren_in``, ``raddr_in``,
+``rdata_out``) and a write port with a bit mask (``wclk``, ``wen_in``,
+``waddr_in``, ``wdata_in``, ``wmask_in``). Both clocks are tied to the core
+clock. The read address is sampled at the clock edge and the data leaves
+0.218 ns after that edge, so the macro's read already has the wrapper's
+one-cycle timing and no output register is added. The cost falls on the next
+stage. A read of a tiled array passes the clock-to-output delay and a
+row-select multiplexer (one level per doubling of the row count) before its
+first register. The accumulator words have 32 rows, so five levels of
+multiplexer sit in the bank's macro-output stage.
+
+Only the macro row that holds the address is enabled for a read or a write.
+The output of a macro holds its last read while ``ren_in`` is low, and the
+row select is registered with the read, so ``o_rd_data`` holds between reads
+as the flop array does. Pad bits of the last column are written with their
+mask low and never read.
+
+A read of the address written at the same edge returns the old contents.
+The flop array does this by construction and the macro models do it because
+the two ports are clocked from separate edges. The Liberty view of the macros
+states no rule for this case, so the models' rule is an assumption of the
+design.
+
+The memories behind ``inr_ram_1r1w`` and their tiling are listed in the
+following table.
+
+==========================  =====  ==============  ==========  ========
+Memory                      Count  Size            Macro       Tiles
+==========================  =====  ==============  ==========  ========
+Accumulator words           4      4,096 x 1,172   128x64      32 x 19
+Beat buffer                 4      24 x 1,024      32x46       1 x 23
+Payload queue               8      16 x 1,024      32x46       1 x 23
+Group context table         1      1,024 x 242     128x64      8 x 4
+Slot track table            1      512 x 125       128x64      4 x 2
+Free list ring              1      512 x 13        128x64      4 x 1
+Slot return table           1      512 x 77        128x64      4 x 2
+Owner table                 1      512 x 26        128x64      4 x 1
+Pending sends               1      512 x 133       128x64      4 x 3
+Slot deadlines              1      512 x 65        128x64      4 x 2
+Re-armed deadlines          1      512 x 34        128x64      4 x 1
+Group deadlines             1      1,024 x 51      128x64      8 x 1
+==========================  =====  ==============  ==========  ========
+
+Tiles are given as rows by columns of macros per memory.
+
+The project's own behavioral models of the macros are in ``rtl/macros``. They
+are listed in ``inr_macros.f``, which the file lists of simulation and lint
+include and the layout flow leaves out, because synthesis takes the macros
+as black boxes from their Liberty views.
 
 Budgets
 =======

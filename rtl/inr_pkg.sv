@@ -56,6 +56,9 @@ package inr_pkg;
   localparam int FAULT_QUEUE_DEPTH = 64;
   localparam int MIN_TIMEOUT = 1024;
 
+  // Retry deadlines of an operation, one timeout apart, before its abort
+  localparam int RETRY_DEADLINES = 3;
+
   // ============================================================================
   // Scalar types
   // ============================================================================
@@ -220,6 +223,7 @@ package inr_pkg;
     send_ctx_t tag;
     beat_idx_t beat;
     logic      final_beat;
+    logic      stored;
     logic      poison;
     flags_t    flags;
     lanes_t    data;

@@ -8,7 +8,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*//' $(RTL_DIR)/$(DESIGN_NAME).f))
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v -e '^\s*//' -e '^\s*-f ' $(RTL_DIR)/$(DESIGN_NAME).f))
 export SDC_FILE      = $(SYN_DIR)/constraint.sdc
 
 # ==============================================================================
@@ -20,6 +20,27 @@ export VERILOG_TOP_PARAMS = NUM_SLOTS 64
 endif
 ifeq ($(DESIGN_NAME),inr_alu)
 export VERILOG_TOP_PARAMS = NUM_LANES 4
+endif
+
+# ==============================================================================
+# Register-file macros behind inr_ram_1r1w
+# ==============================================================================
+
+export ADDITIONAL_LEFS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/fakeregfile_$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(macro).lib)
+
+# ==============================================================================
+# Units kept as modules in the full design
+# ==============================================================================
+
+# The front end names every instance's module after its path, and these
+# names let the slack report count cells by unit
+ifeq ($(DESIGN_NAME),inr_top)
+export SYNTH_KEEP_MODULES = \
+  $(foreach index,0 1 2 3,inr_ingress$$inr_top.g_ingress[$(index)].u_ingress) \
+  $(foreach index,0 1 2 3,inr_bank$$inr_top.g_bank[$(index)].u_bank) \
+  $(foreach index,0 1 2 3,inr_alu$$inr_top.g_bank[$(index)].u_alu) \
+  $(foreach unit,xbar ctx slot track egress retx fault csr,inr_$(unit)$$inr_top.u_$(unit))
 endif
 
 # ==============================================================================
