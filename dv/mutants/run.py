@@ -60,8 +60,8 @@ def record(outcomes):
         if line.startswith("id\t"):
             line = "\t".join(COLUMNS)
         elif line and not line.startswith("#"):
-            fields = line.split("\t")[:len(COLUMNS) - 1]
-            fields.append(outcomes.get(fields[0], fields[-1] if len(fields) == len(COLUMNS) else ""))
+            fields = (line.split("\t") + [""])[:len(COLUMNS)]
+            fields[-1] = outcomes.get(fields[0], fields[-1])
             line = "\t".join(fields)
         lines.append(line)
     TABLE.write_text("\n".join(lines) + "\n")
