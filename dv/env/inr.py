@@ -249,7 +249,7 @@ class Inr:
             assert self.cycle - start < COMMAND_TIMEOUT, f"group command {Command(command).name} stayed busy"
 
     async def group_create(self, gid: int, children: int, parent_port: int = 0, root: bool = True,
-                           dtype="fp32", op="sum", quota: int = 0, rank: int = 0):
+                           dtype="fp32", op="sum", quota: int = 0, rank: int = 0, base: int = 0):
         # Raw integer codes pass through, so that invalid ones can be tried
         dtype = DTYPE_NAMES[dtype] if isinstance(dtype, str) else int(dtype)
         operator = OPERATOR_NAMES[op] if isinstance(op, str) else int(op)
@@ -260,10 +260,11 @@ class Inr:
             await self.write(Reg.GRP_CHILDREN_HI, children >> 32)
             await self.write(Reg.GRP_CONFIG, group_config_word(parent_port, rank, root, dtype, operator))
             await self.write(Reg.GRP_QUOTA, quota)
+            await self.write(Reg.GRP_BASE, base)
             word = await self._command(gid, Command.CREATE)
             _, status, _ = group_status_fields(word)
             self.model.advance(self.cycle)
-            expected = self.model.create(gid, config)
+            expected = self.model.create(gid, config, base)
         assert status == expected, f"create of group {gid} gave status {status}, expected {expected.name}"
         return CommandStatus(status)
 

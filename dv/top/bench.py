@@ -4,6 +4,12 @@
 
 TOPLEVEL      = "inr_top"
 FILELISTS     = ["inr_top.f"]
-EXTRA_SOURCES = ["../env/memory.vlt"]
-TEST_MODULES  = ["test_top", "test_control", "test_reset", "test_perf", "test_recovery", "test_cases"]
+EXTRA_SOURCES = ["public.vlt", "../env/memory.vlt", "inr_handshake_check.sv", "inr_top_check.sv"]
+TEST_MODULES  = ["test_top", "test_control", "test_reset", "test_perf", "test_backpressure",
+                 "test_recovery", "test_cases"]
 PARALLEL      = True
+
+# The tests reach the ports only, which public.vlt opens, and the RAM model
+# arrays, which memory.vlt opens. Everything else stays private, so Verilator
+# keeps its optimizations.
+PUBLIC        = False
