@@ -67,12 +67,13 @@ module inr_bank
   // Slot free, generations and beat-valid bits
   // ============================================================================
 
-  logic                    free_valid_r;
-  slot_free_t              free_r;
-  gen_t                    gen_r           [NUM_SLOTS];
-  logic        [WORDS-1:0] word_valid_r;
-  logic                    valid_set;
-  word_index_t             valid_set_index;
+  logic                                 free_valid_r;
+  slot_free_t                           free_r;
+  gen_t                                 gen_r        [NUM_SLOTS];
+  logic       [              WORDS-1:0] word_valid_r;
+  logic                                 valid_set;
+  logic       [          NUM_SLOTS-1:0] valid_slot_r;
+  logic       [WORDS_PER_SLOT_BANK-1:0] valid_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) free_valid_r <= 1'b0;
@@ -93,7 +94,13 @@ module inr_bank
     if (!i_rst_n) begin
       word_valid_r <= '0;
     end else begin
-      if (valid_set) word_valid_r[valid_set_index] <= 1'b1;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        for (int word = 0; word < WORDS_PER_SLOT_BANK; word++) begin
+          if (valid_set && valid_slot_r[slot] && valid_word_r[word]) begin
+            word_valid_r[slot*WORDS_PER_SLOT_BANK+word] <= 1'b1;
+          end
+        end
+      end
       if (free_valid_r) begin
         word_valid_r[{free_r.slot[SLOT_INDEX_W-1:0], WORD_SEL_W'(0)}+:WORDS_PER_SLOT_BANK] <= '0;
       end
@@ -442,18 +449,43 @@ module inr_bank
   // Write-back and events
   // ============================================================================
 
+  // The write stage reads only some fields of the record
+  /* verilator lint_off UNUSEDSIGNAL */
   bank_op_t write_op;
-  logic     write_kill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     write_kill_r;
   logic     write_merge;
   logic     write_scrub;
   logic     write_counted;
 
+  // The free that reaches free_r next cycle is compared here against the op
+  // entering the write stage. This keeps the slot compare and its wide fanout
+  // out of the write enables, the events and the counters.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_kill_r <= 1'b0;
+    end else begin
+      write_kill_r <= stage_nxt[AGE_WRITE].kill ||
+          freed(stage_nxt[AGE_WRITE], i_free_valid, i_free);
+    end
+  end
+
+  // Beat-valid decode registered apart from the write address, to avoid
+  // loading the write-stage slot bits with every valid flop
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      valid_slot_r[slot] <= stage_nxt[AGE_WRITE].slot[SLOT_INDEX_W-1:0] == SLOT_INDEX_W'(slot);
+    end
+    for (int word = 0; word < WORDS_PER_SLOT_BANK; word++) begin
+      valid_word_r[word] <= stage_nxt[AGE_WRITE].beat[BEAT_IDX_W-1:BANK_SEL_W] == WORD_SEL_W'(word);
+    end
+  end
+
   assign write_op = stage_r[AGE_WRITE];
-  assign write_kill = write_op.kill || freed(write_op, free_valid_r, free_r);
-  assign write_merge = stage_valid_r[AGE_WRITE] && !write_op.read_back && !write_kill;
-  assign write_scrub = stage_valid_r[AGE_WRITE] && write_op.read_back && !write_kill &&
+  assign write_merge = stage_valid_r[AGE_WRITE] && !write_op.read_back && !write_kill_r;
+  assign write_scrub = stage_valid_r[AGE_WRITE] && write_op.read_back && !write_kill_r &&
       !write_op.shadow && write_op.word_valid && (write_op.err_single || write_op.err_double);
-  assign write_counted = stage_valid_r[AGE_WRITE] && !write_kill &&
+  assign write_counted = stage_valid_r[AGE_WRITE] && !write_kill_r &&
       !(write_op.read_back && write_op.shadow);
 
   inr_bank_word_enc u_write_enc (
@@ -464,7 +496,6 @@ module inr_bank
 
   assign ram_wr_en = write_merge || write_scrub;
   assign valid_set = write_merge;
-  assign valid_set_index = word_index(write_op);
 
   assign o_final_valid = write_merge && write_op.final_event;
   assign o_final = '{
@@ -504,7 +535,7 @@ module inr_bank
   logic [PENDING_W-1:0] stale_total;
   logic                 write_stale;
 
-  assign write_stale = stage_valid_r[AGE_WRITE] && !write_op.read_back && write_kill;
+  assign write_stale = stage_valid_r[AGE_WRITE] && !write_op.read_back && write_kill_r;
   assign stale_total = stale_pending_r + PENDING_W'(drop_stale) + PENDING_W'(write_stale);
 
   always_ff @(posedge i_clk) begin
@@ -512,11 +543,17 @@ module inr_bank
     else if (stale_total != '0) stale_pending_r <= stale_total - 1'b1;
   end
 
-  assign o_count = '{
-          corrected: write_counted && write_op.err_single,
-          uncorrectable: write_counted && write_op.err_double,
-          stale_beat: stale_total != '0
-      };
+  // Counts leave one cycle after the write-back, so no port sees the
+  // write-stage logic directly
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_count <= '0;
+    end else begin
+      o_count.corrected     <= write_counted && write_op.err_single;
+      o_count.uncorrectable <= write_counted && write_op.err_double;
+      o_count.stale_beat    <= stale_total != '0;
+    end
+  end
 
   // ============================================================================
   // Assertions

@@ -105,6 +105,7 @@ class BankEnv:
         self.rds = deque()
         self.current_rd = None
         self.free_request = None
+        self.free_schedule = {}
         self.rd_open = deque()
         self.accept_cycles = []
         self.rd_cycles = []
@@ -235,6 +236,8 @@ class BankEnv:
         else:
             dut.i_rd_valid.value = 0
 
+        if self.free_request is None and self.cycle in self.free_schedule:
+            self.free_request = self.free_schedule.pop(self.cycle)
         if self.free_request is not None:
             slot, gen = self.free_request
             dut.i_free.value = pack(SLOT_FREE, {"slot": slot, "gen": gen})
@@ -561,6 +564,42 @@ async def test_free_under_traffic(dut):
     cut_short = env.finish(stale_from_optional=True)
     dut._log.info(f"{len(env.accept_cycles)} beats: {env.event_checks} final events, "
                   f"{env.counts['stale']} counted stale, {cut_short} of them freed in flight")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_free_near_write(dut):
+    """A free up to one cycle before a beat's write drops it, one at the write does not."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    taken = []
+    env.on_accept = lambda item, cycle: taken.append(cycle)
+
+    # The free takes effect one cycle after i_free, and a lone merge writes
+    # 13 cycles after its handshake
+    for index, offset in enumerate(range(-3, 2)):
+        slot = 130 + index
+        beat = words_of(slot)[index % 8]
+        stale_before = env.counts["stale"]
+        taken.clear()
+        env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 1))
+        await env.wait_accept()
+        write = taken[0] + 13
+        env.free_schedule[write + offset] = (slot, 1)
+        await env.drain()
+
+        stale = env.counts["stale"] - stale_before
+        events = env.final_cycles.get((slot, beat), [])
+        if offset < 0:
+            assert not events and stale == 1, \
+                f"free at write {offset:+d}: events {events}, {stale} stale"
+        else:
+            assert events == [write] and stale == 0, \
+                f"free at write {offset:+d}: events {events}, {stale} stale, expected {[write]}"
+        env.read(slot, beat)
+        await env.drain()
+    env.on_accept = None
+    env.finish(stale_from_optional=True)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
