@@ -163,11 +163,16 @@ Stage  Name                 Work
 5      Syndrome             SECDED syndromes of 16 pairs and the metadata
 6      Correct              Correction, identity for clear words, ALU operands
 7-11   ALU                  Five stages in inr_alu
-12     Write                Encode, generation check at write-back, write, event
+12     Write                Encode, write, event
 =====  ===================  =======================================================
 
 A merge with nothing ahead of it raises its final-beat event 13 cycles after
-its handshake. A beat that matches an op in flight waits in the collision
+its handshake. The generation check for the write is made as the op enters
+stage 12, against every free up to the one that takes effect on the write
+cycle, and its result is registered. An op is therefore dropped, and counted
+in STALE_BEATS, when ``i_free`` of its slot is asserted at least one cycle
+before its write. The bank's error and stale counts reach the fault counters
+one cycle after the write. A beat that matches an op in flight waits in the collision
 queue (16 entries of control, with the beat data in a 24-entry RAM) and
 issues exactly one ALU pass behind its predecessor, taking the predecessor's
 result from the ALU output instead of the RAM. If it cannot reach the priority
@@ -179,6 +184,22 @@ merge loop to six cycles and break the lockstep rate.
 The bank bench drives the lockstep pattern, four beats per word on
 consecutive cycles, at full rate. It measured 512 beats in 512 cycles with
 the collision queue at most 6 of 16 entries full (make test BENCH=bank).
+
+A bank of 64 slots synthesizes to 41,524 cells and 99 macros. Its slack
+before placement at a 1,739 ps clock is listed in the following table (make
+synth UNIT=inr_bank for the slow corner, the fast corner read from the same
+netlist).
+
+======  ==========  ========
+Corner  Setup       Hold
+======  ==========  ========
+WC      +204.1 ps   +37.0 ps
+BC      +590.2 ps   +8.0 ps
+======  ==========  ========
+
+The worst setup path at the slow corner starts at a flop of the pipeline
+record that drives 80 loads. Before placement these are unbuffered and take
+716 ps of the path's 1,527 ps.
 
 Read-back and errors
 --------------------
