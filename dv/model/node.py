@@ -8,7 +8,7 @@ from enum import Enum
 import numpy as np
 
 from .numeric import (ELEMENT_BYTES, ElementCheck, Reduction, accumulation_type,
-                      widen)
+                      narrow, widen)
 from .packet import (DATA_OPCODES, FAULT_COUNTER, GROUP_VISIT_PERIOD, GROUPS,
                      HEADER_BYTES, MAX_ELEMENTS, PORTS, SERIAL_HALF,
                      SEQUENCE_RANGE, SLOT_VISIT_PERIOD, SLOTS, TIMER_MINIMUM,
@@ -168,6 +168,7 @@ class Entry:
     data_complete: bool = False
     flags: int = 0
     poisoned_input: bool = False
+    poisoned: bool = False
     opened_below: bool = False
     inputs: list = field(default_factory=list)
     senders: list = field(default_factory=list)
@@ -387,6 +388,23 @@ class NodeModel:
         elif entry.state == State.UPWAIT and entry.data_complete:
             self._emit_resend(group, entry)
 
+    def memory_error(self, gid: int, seq: int, words: int = 1):
+        """The bank finds uncorrectable words in the operation's slot."""
+        self.counters[Counter.ECC_UNCORRECTABLE] += words
+        group = self.groups[gid]
+        entry = group.entry(seq)
+        if entry is None:
+            return
+        if entry.state in (State.COLLECT, State.UPWAIT):
+            self._abort(group, entry, up=True, kind=FaultKind.POISON)
+        elif entry.state == State.RETAIN:
+            entry.poisoned = True
+
+    def poison_input(self, gid: int, seq: int):
+        """The next send from the operation's slot will read a poisoned word."""
+        entry = self.groups[gid].entry(seq)
+        entry.poisoned_input = True
+
     def abort_timeout(self, gid: int, seq: int):
         group = self.groups[gid]
         entry = group.entry(seq)
@@ -541,13 +559,14 @@ class NodeModel:
     def _emit_resend(self, group: Group, entry: Entry):
         partial = entry.phase_packet
         self._emit(self._data(group, entry, "resend", Direction.UP, group.config.parent_port, False,
-                              partial.payload, 0, same_as=partial))
+                              partial.payload, 0, discard=entry.poisoned_input, same_as=partial))
         self.counters[Counter.RESENDS] += 1
 
     def _replay(self, group: Group, entry: Entry, port: int):
         multicast = entry.phase_packet
         self._emit(self._data(group, entry, "replay", Direction.DOWN, port, False,
-                              multicast.payload, entry.flags, same_as=multicast))
+                              multicast.payload, entry.flags, discard=entry.poisoned_input,
+                              same_as=multicast))
         self.counters[Counter.REPLAYS] += 1
 
     # --------------------------------------------------------------------------
@@ -686,6 +705,7 @@ class NodeModel:
             entry.inputs = []
             entry.senders = []
             entry.poisoned_input = False
+            entry.poisoned = False
 
         if entry.state == State.COLLECT and not entry.bitmap & bit:
             return self._accept(group, header, entry, frame, truncated)
@@ -696,6 +716,11 @@ class NodeModel:
             if not entry.data_complete:
                 self.counters[Counter.DUPLICATES] += 1
                 return Outcome("duplicate")
+            if entry.poisoned:
+                self._emit(self._control(group, header.seq, Opcode.ABORT, Direction.DOWN, header.rank,
+                                         multicast=False, kind="abort_child"))
+                self._fault(FaultKind.POISONED_RETAIN, group.gid, header.seq, header.rank)
+                return Outcome("abort_to_sender", FaultKind.POISONED_RETAIN)
             self._replay(group, entry, header.rank)
             return Outcome("replay")
         if entry.state == State.ABORTED:
@@ -735,11 +760,14 @@ class NodeModel:
         raw = self._payload(frame, header)
         entry.result_raw = raw
         entry.result_dtype = DType(header.dtype)
-        entry.flags = header.flags
+
+        # Stored in FP32 and narrowed again, so a RESULT in the group's type keeps its bits
+        bits, narrowed = narrow(widen(raw, header.dtype, header.count), group.config.dtype)
+        entry.flags = header.flags | narrowed
         entry.state = State.RETAIN
         entry.data_complete = False
         entry.retain_time = self.now
-        stored = ElementCheck.from_raw(raw, header.dtype, header.count, flags=header.flags)
+        stored = ElementCheck(group.config.dtype, bits, np.ones(header.count, dtype=bool), flags=entry.flags)
         entry.phase_packet = self._data(group, entry, "result_multicast", Direction.DOWN,
                                         group.config.children, True, stored, header.flags,
                                         discard=truncated,

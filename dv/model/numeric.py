@@ -100,9 +100,9 @@ def widen(raw: bytes, dtype, count: int) -> np.ndarray:
 
 def narrow(values: np.ndarray, dtype):
     """Round FP32 values to a narrow type. Returns (bits, flags)."""
-    values = np.asarray(values, dtype=np.float32)
     if dtype in (DType.FP32, DType.INT32):
         return bits_of(values, dtype), 0
+    values = np.asarray(values, dtype=np.float32)
     with np.errstate(over="ignore", invalid="ignore"):
         rounded = values.astype(NUMPY_TYPE[dtype])
     back = rounded.astype(np.float32)
