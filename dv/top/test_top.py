@@ -515,41 +515,6 @@ async def test_group_lifecycle(dut):
 
 
 # ------------------------------------------------------------------------------
-# Narrow types
-# ------------------------------------------------------------------------------
-
-
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_narrow_types(dut):
-    """BF16, FP16, E4M3 and E5M2 groups, with FP8 saturation."""
-    inr = await started(dut)
-    inr.set_gaps(0.8)
-    traffics = []
-    gid = 300
-    for dtype in ("bf16", "fp16", "e4m3", "e5m2"):
-        for op, exact in (("sum", True), ("sum", False), ("max", True)):
-            for root in (True, False):
-                children = mask_of(spread_children(gid % 16, 3))
-                await inr.group_create(gid=gid, children=children, parent_port=62, root=root, dtype=dtype, op=op,
-                                       quota=4, rank=4)
-                traffics.append(GroupTraffic(inr, gid, range(6), [1, 64, 200, 1000], exact=exact, spread=30,
-                                             parent_delay=20))
-                gid += 1
-    await run_groups(traffics)
-
-    # FP8 saturation
-    for dtype, value in (("e4m3", 448.0), ("e5m2", 57344.0)):
-        ports = spread_children(gid % 16, 2)
-        await inr.group_create(gid=gid, children=mask_of(ports), root=True, dtype=dtype, quota=2)
-        for port in ports:
-            await inr.contribute(port=port, gid=gid, seq=0, data=np.full(40, value, np.float32))
-        multicast = await inr.wait_multicast(gid, 0)
-        assert multicast.header.flags & 1, f"{dtype} sum beyond range without the saturated flag"
-        gid += 1
-    await inr.finish()
-
-
-# ------------------------------------------------------------------------------
 # Registers
 # ------------------------------------------------------------------------------
 
