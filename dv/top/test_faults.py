@@ -1,0 +1,355 @@
+# ==============================================================================
+# test_faults.py : fault records, counters, interrupt and timer registers
+# ==============================================================================
+
+import cocotb
+import numpy as np
+
+from env import SLVERR, Inr, mask_of, slice_of
+from env.data import exact_values
+from model import (BEAT_BYTES, COUNTERS, SLOT_VISIT_PERIOD, Beat, Counter,
+                   Direction, DType, FaultKind, Frame, Header, NackReason,
+                   Opcode, Reg, build_frame, contiguous_keep)
+from model.packet import FAULT_QUEUE_DEPTH
+
+QUIET_TIMEOUT   = 1 << 20
+QUIET_RETENTION = 1 << 22
+OVERFLOW_EXTRA  = 6
+DROP_BURST      = 40
+
+# Cycles from a first beat to its event, and from an event to its packet
+EVENT_SLACK = 64
+
+
+async def quiet_timers(inr: Inr):
+    """Timers that never fire in the test. RETENTION goes first so that both writes keep the rule."""
+    await inr.write(Reg.RETENTION, QUIET_RETENTION)
+    inr.model.write_timer("retention", QUIET_RETENTION)
+    await inr.write(Reg.TIMEOUT, QUIET_TIMEOUT)
+    inr.model.write_timer("timeout", QUIET_TIMEOUT)
+
+
+async def expect_records(inr: Inr, *kinds):
+    """The model expects exactly these kinds, and the queue holds them after the interrupt."""
+    wanted = sorted(int(record.kind) for record in inr.model.faults)
+    assert wanted == sorted(int(kind) for kind in kinds), \
+        f"stimulus raised {[FaultKind(kind).name for kind in wanted]} in the model"
+    await inr.check_faults()
+
+
+def short_frame(raw: bytes, length: int) -> Frame:
+    return Frame([Beat(raw[:length].ljust(BEAT_BYTES, b"\0"), contiguous_keep(length), True)])
+
+
+def drop_pending(inr: Inr, opcode, gid: int, sent: Counter, dropped: Counter) -> int:
+    """Expected packets still missing after a drain were dropped by the engine. Returns how many."""
+    missing = [expected for expected in inr.scoreboard.pending
+               if expected.header.opcode == opcode and expected.header.group == gid]
+    for expected in missing:
+        inr.scoreboard.pending.remove(expected)
+    inr.model.counters[sent] -= len(missing)
+    inr.model.counters[dropped] += len(missing)
+    return len(missing)
+
+
+async def blocked_egress(inr: Inr, burst):
+    """Run burst() with every egress port stalled, then open them again."""
+    inr.set_backpressure(0.0)
+    await burst()
+    await inr.cycles(200)
+    inr.set_backpressure(1.0)
+    await inr.wait_idle()
+    await inr.cycles(200)
+
+
+# ------------------------------------------------------------------------------
+# Every fault kind, every counter and the interrupt
+# ------------------------------------------------------------------------------
+
+
+async def interrupt_enable_and_clear(inr: Inr):
+    bad = Header(opcode=Opcode.CONTRIBUTION, group=800, seq=0, rank=2, count=1).with_fields(crc=0)
+    await inr.send(0, build_frame(bad, bytes(4)))
+    await inr.cycles(50)
+    assert await inr.read(Reg.IRQ_STATUS) == 1
+    assert not int(inr.dut.o_irq.value), "o_irq high with IRQ_ENABLE clear"
+    await inr.write(Reg.IRQ_ENABLE, 1)
+    await inr.cycles(4)
+    assert int(inr.dut.o_irq.value), "o_irq low after IRQ_ENABLE was set"
+    await inr.write(Reg.IRQ_ENABLE, 0)
+    await inr.cycles(4)
+    assert not int(inr.dut.o_irq.value), "o_irq high after IRQ_ENABLE was cleared"
+    assert await inr.read(Reg.IRQ_STATUS) == 1, "clearing IRQ_ENABLE changed IRQ_STATUS"
+    await inr.write(Reg.IRQ_ENABLE, 1)
+    await expect_records(inr, FaultKind.HDR_CRC)
+    assert await inr.read(Reg.IRQ_STATUS) == 0
+    assert await inr.read(Reg.FAULT_LEVEL) == 0
+
+
+async def header_faults(inr: Inr):
+    good = Header(opcode=Opcode.CONTRIBUTION, dtype=DType.FP32, group=800, seq=0, rank=2, count=16)
+    payload = bytes(64)
+    wrong_crc = Header.decode(good.encode()).crc ^ 0x80
+    cases = [
+        (build_frame(good.with_fields(crc=wrong_crc), payload), FaultKind.HDR_CRC),
+        (short_frame(good.encode() + payload, 24), FaultKind.HDR_LENGTH),
+        (build_frame(good.with_fields(opcode=6), payload), FaultKind.HDR_OPCODE),
+        (build_frame(good.with_fields(dtype=7), payload), FaultKind.HDR_TYPE),
+        (build_frame(good.with_fields(dtype=DType.INT32), payload), FaultKind.HDR_TYPE),
+        (build_frame(good.with_fields(operator=3), payload), FaultKind.HDR_OPERATOR),
+        (build_frame(good.with_fields(operator=2), payload), FaultKind.HDR_OPERATOR),
+        (build_frame(good.with_fields(count=0), payload), FaultKind.HDR_COUNT),
+        (build_frame(good.with_fields(group=1024), payload), FaultKind.HDR_MEMBERSHIP),
+        (build_frame(good.with_fields(group=900), payload), FaultKind.HDR_MEMBERSHIP),
+        (build_frame(good.with_fields(rank=4), payload), FaultKind.HDR_MEMBERSHIP),
+    ]
+    for frame, kind in cases:
+        transfer = await inr.send(0, frame)
+        assert transfer.outcome.fault == kind, f"{kind.name}: model gives {transfer.outcome}"
+        await expect_records(inr, kind)
+
+
+async def operation_faults(inr: Inr):
+    """Root group 800 (children 2 and 18) and group 801 below the root (children 3 and 19)."""
+    rng = inr.np_rng
+    data = exact_values(rng, DType.FP32, 16)
+
+    # Count mismatch, duplicate and replay
+    await inr.contribute(port=2, gid=800, seq=0, data=data)
+    transfer = await inr.contribute(port=18, gid=800, seq=0, data=exact_values(rng, DType.FP32, 17))
+    assert transfer.outcome.fault == FaultKind.COUNT_MISMATCH
+    await expect_records(inr, FaultKind.COUNT_MISMATCH)
+    transfer = await inr.contribute(port=2, gid=800, seq=0, data=data)
+    assert transfer.outcome.action == "duplicate"
+    await inr.contribute(port=18, gid=800, seq=0, data=data)
+    await inr.wait_multicast(800, 0)
+    await inr.cycles(64)
+    transfer = await inr.contribute(port=2, gid=800, seq=0, data=data)
+    assert transfer.outcome.action == "replay"
+    await inr.wait_replay(800, 0, 2)
+
+    # Stale, window and no-slot NACKs
+    transfer = await inr.contribute(port=18, gid=800, seq=0x8000, data=data)
+    assert transfer.outcome.action == "nack_stale"
+    await inr.wait_nack(800, 0x8000, 18, NackReason.STALE)
+    await expect_records(inr, FaultKind.STALE)
+    transfer = await inr.contribute(port=2, gid=800, seq=8, data=data)
+    assert transfer.outcome.action == "nack_window"
+    transfer = await inr.contribute(port=4, gid=802, seq=0, data=data)
+    assert transfer.outcome.action == "nack_no_slot"
+    await inr.wait_nack(802, 0, 4, NackReason.NO_SLOT)
+
+    # Bytes past the element count
+    await inr.send(slice_of(2), inr.extended(inr.contribution_frame(2, 800, 1, data), 40))
+    await inr.contribute(port=18, gid=800, seq=1, data=data)
+    await inr.wait_multicast(800, 1)
+
+    # Truncated contribution below the root
+    frame = inr.contribution_frame(3, 801, 0, exact_values(rng, DType.FP32, 200))
+    await inr.send(slice_of(3), inr.truncated(frame, 32 + 300))
+    await inr.wait_abort(801, 0, Direction.DOWN)
+    await inr.wait_abort(801, 0, Direction.UP)
+    await expect_records(inr, FaultKind.TRUNCATED)
+
+    # ABORT from a child, then a contribution to the aborted operation
+    await inr.child_abort(port=19, gid=801, seq=1)
+    await inr.wait_abort(801, 1, Direction.UP)
+    await expect_records(inr, FaultKind.ABORT_RECEIVED)
+    transfer = await inr.contribute(port=3, gid=801, seq=1, data=data)
+    assert transfer.outcome.action == "abort_to_sender"
+    await inr.wait_abort(801, 1, Direction.DOWN, port=3)
+
+    # Truncated completion at the root poisons the multicast
+    await inr.contribute(port=2, gid=800, seq=2, data=exact_values(rng, DType.FP32, 300))
+    frame = inr.contribution_frame(18, 800, 2, exact_values(rng, DType.FP32, 300))
+    await inr.send(slice_of(18), inr.truncated(frame, 32 + 700))
+    multicast = await inr.wait_multicast(800, 2)
+    assert multicast.discard
+    await inr.wait_abort(800, 2, Direction.DOWN)
+    await expect_records(inr, FaultKind.TRUNCATED, FaultKind.POISON)
+
+    # Packets the state does not expect, a forwarded retransmit request and a resend
+    transfer = await inr.parent_result(801, 2, data)
+    assert transfer.outcome.action == "unexpected"
+    transfer = await inr.parent_control(Opcode.RETX_REQUEST, 801, 3)
+    assert transfer.outcome.action == "forward"
+    await inr.wait_retransmit_request(801, 3)
+    for port in (3, 19):
+        await inr.contribute(port=port, gid=801, seq=4, data=data)
+    partial = await inr.expect_up(801, 4)
+    await inr.cycles(64)
+    transfer = await inr.parent_control(Opcode.RETX_REQUEST, 801, 4)
+    assert transfer.outcome.action == "resend"
+    await inr.parent_result(801, 4, partial)
+    await inr.wait_multicast(801, 4)
+
+    # Parent's stale NACK in UPWAIT
+    for port in (3, 19):
+        await inr.contribute(port=port, gid=801, seq=5, data=data)
+    await inr.expect_up(801, 5)
+    transfer = await inr.parent_control(Opcode.NACK, 801, 5, reason=NackReason.STALE)
+    assert transfer.outcome.action == "aborted"
+    await inr.wait_abort(801, 5, Direction.DOWN)
+    await expect_records(inr, FaultKind.ABORT_RECEIVED)
+
+
+async def dropped_sends(inr: Inr):
+    rng = inr.np_rng
+    data = exact_values(rng, DType.FP32, 16)
+
+    # Window NACKs beyond the control queue while the egress is stalled
+    async def nacks():
+        for _ in range(DROP_BURST):
+            transfer = await inr.contribute(port=2, gid=800, seq=9, data=data)
+            assert transfer.outcome.action == "nack_window"
+    await blocked_egress(inr, nacks)
+    dropped = drop_pending(inr, Opcode.NACK, 800, Counter.NACK_WINDOW, Counter.CTRL_DROPPED)
+    inr.log.info("%d of %d window NACKs dropped", dropped, DROP_BURST)
+    assert 0 < dropped < DROP_BURST, f"{dropped} of {DROP_BURST} NACKs dropped with the egress stalled"
+
+    # Replays beyond the send contexts
+    for port in (2, 18):
+        await inr.contribute(port=port, gid=800, seq=3, data=data)
+    await inr.wait_multicast(800, 3)
+    await inr.cycles(64)
+
+    async def replays():
+        for _ in range(DROP_BURST):
+            transfer = await inr.contribute(port=18, gid=800, seq=3, data=data)
+            assert transfer.outcome.action == "replay"
+    await blocked_egress(inr, replays)
+    dropped = drop_pending(inr, Opcode.RESULT, 800, Counter.REPLAYS, Counter.SEND_DROPPED)
+    inr.log.info("%d of %d replays dropped", dropped, DROP_BURST)
+    assert 0 < dropped < DROP_BURST, f"{dropped} of {DROP_BURST} replays dropped with the egress stalled"
+
+
+async def queue_overflow(inr: Inr):
+    """More header faults than the queue holds, spaced so that the ingress queue never fills."""
+    bad = Header(opcode=Opcode.ABORT, group=800, seq=0, rank=2).with_fields(crc=0x12345678)
+    for _ in range(FAULT_QUEUE_DEPTH + OVERFLOW_EXTRA):
+        await inr.send(1, build_frame(bad))
+        await inr.cycles(8)
+    await inr.cycles(50)
+    assert await inr.read(Reg.FAULT_LEVEL) == FAULT_QUEUE_DEPTH
+    assert await inr.read(Reg.FAULT_OVERFLOW) == OVERFLOW_EXTRA
+    records = await inr.faults()
+    assert len(records) == FAULT_QUEUE_DEPTH, f"{len(records)} records read from a full queue"
+    assert all(record[0] == FaultKind.HDR_CRC for record in records)
+    assert await inr.read(Reg.FAULT_OVERFLOW) == OVERFLOW_EXTRA, "popping changed FAULT_OVERFLOW"
+    assert not int(inr.dut.o_irq.value)
+    seen = await inr.read_counters()
+    for index in range(COUNTERS):
+        if index in inr.loose_counters:
+            continue
+        assert seen[index] == int(inr.model.counters[index]), \
+            f"counter {Counter(index).name} is {seen[index]}, expected {int(inr.model.counters[index])}"
+    inr.fault_log = []
+    inr.model.faults = []
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_faults_and_counters(dut):
+    """Every fault kind, every counter, queue overflow, the interrupt and the abort deadline."""
+    inr = Inr(dut)
+    await inr.start(timeout=None, retention=None, irq=False)
+    await quiet_timers(inr)
+    inr.loose_counters.add(Counter.STALE_BEATS)
+
+    # Groups: root, below the root, without quota, and one holding the rest of the pool
+    await inr.group_create(gid=800, children=mask_of([2, 18]), root=True, quota=4)
+    await inr.group_create(gid=801, children=mask_of([3, 19]), parent_port=62, root=False, quota=4, rank=5)
+    await inr.group_create(gid=802, children=mask_of([4]), root=True, quota=0)
+    await inr.group_create(gid=803, children=mask_of([5]), root=True, quota=inr.model.unreserved())
+
+    await interrupt_enable_and_clear(inr)
+    await header_faults(inr)
+    await operation_faults(inr)
+    await dropped_sends(inr)
+    await inr.finish()
+    for index in range(COUNTERS):
+        if index not in (Counter.ECC_CORRECTED, Counter.ECC_UNCORRECTABLE, Counter.STALE_BEATS):
+            assert inr.model.counters[index] > 0, f"no stimulus for counter {Counter(index).name}"
+    await queue_overflow(inr)
+
+    # Abort deadline, with short timers after a reset
+    await inr.reset()
+    await inr.wait_initialized()
+    await abort_deadline(inr)
+
+
+# ------------------------------------------------------------------------------
+# Retry and abort deadlines
+# ------------------------------------------------------------------------------
+
+
+async def abort_deadline(inr: Inr, timeout: int = 1024):
+    await inr.write(Reg.IRQ_ENABLE, 1)
+    await inr.write(Reg.RETENTION, 4 * timeout)
+    inr.model.write_timer("retention", 4 * timeout)
+    await inr.write(Reg.TIMEOUT, timeout)
+    inr.model.write_timer("timeout", timeout)
+    await inr.group_create(gid=810, children=mask_of([6, 22]), root=True, quota=2)
+    first = await inr.contribute(port=6, gid=810, seq=0, data=np.ones(8, np.float32))
+    start = first.start_cycle
+
+    # Three retransmit requests to the missing child, then ABORT down
+    last = start
+    for retry in range(1, 4):
+        inr.model.retry(810, 0)
+        request = await inr.wait_packet(
+            lambda packet: packet.header.opcode == Opcode.RETX_REQUEST and packet.start_cycle > last,
+            timeout=retry * timeout + 1000, what=f"retransmit request {retry}")
+        last = request.start_cycle
+        when = last - start
+        assert retry * timeout - SLOT_VISIT_PERIOD - EVENT_SLACK <= when <= retry * timeout + EVENT_SLACK, \
+            f"retransmit request {retry} {when} cycles after the contribution, timeout {timeout}"
+    inr.model.abort_timeout(810, 0)
+    abort = await inr.wait_abort(810, 0, timeout=timeout + 1000)
+    when = abort.start_cycle - start
+    assert 4 * timeout - SLOT_VISIT_PERIOD - EVENT_SLACK <= when <= 4 * timeout + EVENT_SLACK, \
+        f"abort {when} cycles after the contribution, timeout {timeout}"
+    await expect_records(inr, FaultKind.ABORT_TIMEOUT)
+    await inr.finish()
+
+
+# ------------------------------------------------------------------------------
+# Retention rule
+# ------------------------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_retention_rule(dut):
+    """TIMEOUT above a quarter of RETENTION, or RETENTION below four TIMEOUTs, is refused."""
+    inr = Inr(dut)
+    await inr.start(timeout=None, retention=None, irq=False)
+    timeout, retention = 4096, 16384
+    writes = [
+        (Reg.TIMEOUT,   4097,      False),
+        (Reg.RETENTION, 16383,     False),
+        (Reg.TIMEOUT,   1024,      True),
+        (Reg.RETENTION, 4096,      True),
+        (Reg.RETENTION, 4095,      False),
+        (Reg.TIMEOUT,   10,        True),
+        (Reg.RETENTION, 10,        False),
+        (Reg.TIMEOUT,   1025,      False),
+        (Reg.RETENTION, 1 << 22,   True),
+        (Reg.TIMEOUT,   1 << 20,   True),
+        (Reg.TIMEOUT,   1 << 21,   False),
+        (Reg.RETENTION, 1 << 21,   False),
+        (Reg.RETENTION, 1 << 22,   True),
+    ]
+    for address, value, accepted in writes:
+        response = await inr.write_raw(address, value)
+        if accepted:
+            stored = max(value, 1024)
+            if address == Reg.TIMEOUT:
+                timeout = stored
+            else:
+                retention = stored
+        want = (timeout, retention)
+        seen = (await inr.read(Reg.TIMEOUT), await inr.read(Reg.RETENTION))
+        name = Reg(address).name
+        assert response == (0 if accepted else SLVERR), \
+            f"write of {value} to {name} answered {response} with TIMEOUT {seen[0]} RETENTION {seen[1]}"
+        assert seen == want, f"after a write of {value} to {name}: TIMEOUT, RETENTION {seen}, expected {want}"
+    await inr.finish()
