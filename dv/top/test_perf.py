@@ -8,7 +8,7 @@ from env import Inr, mask_of, slice_of
 from env.data import exact_values
 from model import HEADER_BYTES, OUTSTANDING, DType, Opcode
 
-THROUGHPUT_TARGET = 2783
+THROUGHPUT_TARGET = {"fp32": 2783, "bf16": 1392}
 LATENCY_TARGET    = 48
 MEASURE_CYCLES    = 20_000
 WARMUP_CYCLES     = 3_000
@@ -35,12 +35,14 @@ def payload_bits(transfers, start: int, end: int) -> int:
 class Load:
     """64 children in 16 groups of four, one child of each group per slice."""
 
-    def __init__(self, inr, first_gid: int, root: bool, lockstep: bool):
+    def __init__(self, inr, first_gid: int, root: bool, lockstep: bool, dtype: str = "fp32"):
         self.inr = inr
         self.root = root
         self.lockstep = lockstep
+        self.dtype = dtype
         self.gids = [first_gid + index for index in range(GROUPS)]
-        self.pool = [exact_values(inr.np_rng, DType.FP32, ELEMENTS) for _ in range(16)]
+        element_type = {"fp32": DType.FP32, "bf16": DType.BF16}[dtype]
+        self.pool = [exact_values(inr.np_rng, element_type, ELEMENTS) for _ in range(16)]
         self.transfers = []
         self.limit = {gid: None for gid in self.gids}
         self.issued = {gid: 0 for gid in self.gids}
@@ -53,7 +55,7 @@ class Load:
         for index, gid in enumerate(self.gids):
             parent = 16 * (index % 4) + index // 4
             await self.inr.group_create(gid=gid, children=mask_of(self.children(index)), parent_port=parent,
-                                        root=self.root, dtype="fp32", op="sum", quota=8, rank=index)
+                                        root=self.root, dtype=self.dtype, op="sum", quota=8, rank=index)
 
     async def _child(self, gid: int, port: int):
         inr = self.inr
@@ -101,23 +103,24 @@ class Load:
         return payload_bits(self.transfers, start, end) / (end - start)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_throughput(dut):
-    """FP32 at the root, 4 KiB contributions on all ingresses, lockstep and random."""
+    """At the root, 4 KiB FP32 contributions in lockstep and at random, then 2 KiB BF16 ones at random."""
     inr = Inr(dut, watchdog=1_000_000)
     await inr.start()
     results = {}
-    for mode in ("lockstep", "random"):
+    for dtype, mode in (("fp32", "lockstep"), ("fp32", "random"), ("bf16", "random")):
         if results:
             await inr.reset()
             await inr.wait_initialized()
             await inr.configure()
-        load = Load(inr, first_gid=600, root=True, lockstep=mode == "lockstep")
+        load = Load(inr, first_gid=600, root=True, lockstep=mode == "lockstep", dtype=dtype)
         await load.create()
-        results[mode] = await load.measure()
-        figure(f"throughput_fp32_{mode}", round(results[mode]))
-    for mode, value in results.items():
-        assert value >= THROUGHPUT_TARGET, f"{mode}: {value:.0f} payload bits per cycle, target {THROUGHPUT_TARGET}"
+        results[dtype, mode] = await load.measure()
+        figure(f"throughput_{dtype}_{mode}", round(results[dtype, mode]))
+    for (dtype, mode), value in results.items():
+        target = THROUGHPUT_TARGET[dtype]
+        assert value >= target, f"{dtype} {mode}: {value:.0f} payload bits per cycle, target {target}"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
