@@ -15,6 +15,7 @@ package inr_pipe_pkg;
   localparam int SENDS_W = 6;
   localparam int EMIT_W = 2;
   localparam int CTRL_COUNT_W = $clog2(CTRL_QUEUE_DEPTH) + 1;
+  localparam int RETRY_W = $clog2(RETRY_DEADLINES + 1);
 
   // Free slots offered to the decision stage, one per decision still ahead
   localparam int CANDIDATES = 3;
@@ -24,6 +25,7 @@ package inr_pipe_pkg;
   typedef logic [EMIT_W-1:0] emit_t;
   typedef logic [CTRL_COUNT_W-1:0] ctrl_count_t;
   typedef logic [INGRESS_W-1:0] ingress_t;
+  typedef logic [RETRY_W-1:0] retry_count_t;
 
   // ============================================================================
   // Table entries
@@ -75,6 +77,7 @@ package inr_pipe_pkg;
     logic         data_complete;
     flags_t       flags;
     logic         poison;
+    retry_count_t retries_left;
     sends_t       sends;
     logic         free_pending;
   } track_entry_t;
@@ -99,7 +102,8 @@ package inr_pipe_pkg;
   } evt_kind_e;
 
   // One event of any source. Header, send-done, slot-event, timer and command
-  // fields share group, seq, slot, gen, dtype, op and flags.
+  // fields share group, seq, slot, gen, dtype, op and flags. A command carries
+  // the window base of a create in seq.
   typedef struct packed {
     evt_kind_e      kind;
     ingress_t       port;
@@ -220,6 +224,7 @@ package inr_pipe_pkg;
     logic                      any_below;
     child_count_t              last_child;
     child_count_t              last_child_create;
+    logic                      older_create;
     cfg_check_t                check;
     cfg_check_t                check_create;
   } decide_in_t;

@@ -56,6 +56,9 @@ package inr_pkg;
   localparam int FAULT_QUEUE_DEPTH = 64;
   localparam int MIN_TIMEOUT = 1024;
 
+  // Retry deadlines of an operation, one timeout apart, before its abort
+  localparam int RETRY_DEADLINES = 3;
+
   // ============================================================================
   // Scalar types
   // ============================================================================
@@ -304,7 +307,9 @@ package inr_pkg;
     CMD_QUERY   = 2'd3
   } cmd_kind_e;
 
+  // base sits at the top, so a packing without it leaves it zero
   typedef struct packed {
+    seq_t            base;
     cmd_kind_e       kind;
     group_t          group;
     rank_mask_t      children;
