@@ -35,7 +35,7 @@ SLVERR          = 2
 
 # Timers long enough that no retry or retention fires unless a test asks for it
 QUIET_TIMEOUT   = 1 << 20
-QUIET_RETENTION = 1 << 20
+QUIET_RETENTION = 1 << 22
 
 
 def slice_of(port: int) -> int:
@@ -121,12 +121,15 @@ class Inr:
         self.log.info("seed %d", self.seed)
 
     async def configure(self, timeout=QUIET_TIMEOUT, retention=QUIET_RETENTION, irq=True):
+        # TIMEOUT drops to its floor first, so that neither write below breaks the retention rule
         if timeout is not None:
-            await self.write(Reg.TIMEOUT, timeout)
-            self.model.write_timer("timeout", timeout)
+            await self.write(Reg.TIMEOUT, 0)
         if retention is not None:
             await self.write(Reg.RETENTION, retention)
             self.model.write_timer("retention", retention)
+        if timeout is not None:
+            await self.write(Reg.TIMEOUT, timeout)
+            self.model.write_timer("timeout", timeout)
         await self.write(Reg.IRQ_ENABLE, int(irq))
 
     async def _run(self):

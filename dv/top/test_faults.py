@@ -7,26 +7,18 @@ import numpy as np
 
 from env import SLVERR, Inr, mask_of, slice_of
 from env.data import exact_values
+from env.memory import data_bit, flip_top
 from model import (BEAT_BYTES, COUNTERS, SLOT_VISIT_PERIOD, Beat, Counter,
                    Direction, DType, FaultKind, Frame, Header, NackReason,
                    Opcode, Reg, build_frame, contiguous_keep)
 from model.packet import FAULT_QUEUE_DEPTH
+from test_ecc import DOUBLE_DATA, MERGE_CYCLES, opening_slot
 
-QUIET_TIMEOUT   = 1 << 20
-QUIET_RETENTION = 1 << 22
 OVERFLOW_EXTRA  = 6
 DROP_BURST      = 40
 
 # Cycles from a first beat to its event, and from an event to its packet
 EVENT_SLACK = 64
-
-
-async def quiet_timers(inr: Inr):
-    """Timers that never fire in the test. RETENTION goes first so that both writes keep the rule."""
-    await inr.write(Reg.RETENTION, QUIET_RETENTION)
-    inr.model.write_timer("retention", QUIET_RETENTION)
-    await inr.write(Reg.TIMEOUT, QUIET_TIMEOUT)
-    inr.model.write_timer("timeout", QUIET_TIMEOUT)
 
 
 async def expect_records(inr: Inr, *kinds):
@@ -193,6 +185,29 @@ async def operation_faults(inr: Inr):
     await expect_records(inr, FaultKind.ABORT_RECEIVED)
 
 
+async def memory_faults(inr: Inr):
+    """A corrected word, then a retained result poisoned before its replay."""
+    data = exact_values(inr.np_rng, DType.FP32, 64)
+    slot = await opening_slot(inr, 2, 800, 4, data)
+    flip_top(inr.dut, slot, 1, data_bit(7, 9))
+    inr.model.counters[Counter.ECC_CORRECTED] += 1
+    await inr.contribute(port=18, gid=800, seq=4, data=data)
+    await inr.wait_multicast(800, 4)
+    await inr.cycles(64)
+
+    flip_top(inr.dut, slot, 0, *DOUBLE_DATA)
+    inr.model.poison_input(800, 4)
+    transfer = await inr.contribute(port=18, gid=800, seq=4, data=data)
+    assert transfer.outcome.action == "replay"
+    await inr.wait_replay(800, 4, 18)
+    inr.model.memory_error(800, 4)
+    await inr.cycles(MERGE_CYCLES)
+    transfer = await inr.contribute(port=2, gid=800, seq=4, data=data)
+    assert transfer.outcome.fault == FaultKind.POISONED_RETAIN
+    await inr.wait_abort(800, 4, Direction.DOWN, port=2)
+    await expect_records(inr, FaultKind.POISONED_RETAIN)
+
+
 async def dropped_sends(inr: Inr):
     rng = inr.np_rng
     data = exact_values(rng, DType.FP32, 16)
@@ -224,17 +239,19 @@ async def dropped_sends(inr: Inr):
 
 
 async def queue_overflow(inr: Inr):
-    """More header faults than the queue holds, spaced so that the ingress queue never fills."""
-    bad = Header(opcode=Opcode.ABORT, group=800, seq=0, rank=2).with_fields(crc=0x12345678)
+    """More stale records than the queue holds, from the event pipeline and spaced out."""
+    data = np.ones(16, np.float32)
+    older = (inr.model.groups[800].base + 0x8000) % 0x10000
     for _ in range(FAULT_QUEUE_DEPTH + OVERFLOW_EXTRA):
-        await inr.send(1, build_frame(bad))
+        transfer = await inr.contribute(port=2, gid=800, seq=older, data=data)
+        assert transfer.outcome.action == "nack_stale"
         await inr.cycles(8)
-    await inr.cycles(50)
+    await inr.wait_idle()
     assert await inr.read(Reg.FAULT_LEVEL) == FAULT_QUEUE_DEPTH
     assert await inr.read(Reg.FAULT_OVERFLOW) == OVERFLOW_EXTRA
     records = await inr.faults()
     assert len(records) == FAULT_QUEUE_DEPTH, f"{len(records)} records read from a full queue"
-    assert all(record[0] == FaultKind.HDR_CRC for record in records)
+    assert all(record == (FaultKind.STALE, 800, older, 0, 2) for record in records), records[:4]
     assert await inr.read(Reg.FAULT_OVERFLOW) == OVERFLOW_EXTRA, "popping changed FAULT_OVERFLOW"
     assert not int(inr.dut.o_irq.value)
     seen = await inr.read_counters()
@@ -243,6 +260,8 @@ async def queue_overflow(inr: Inr):
             continue
         assert seen[index] == int(inr.model.counters[index]), \
             f"counter {Counter(index).name} is {seen[index]}, expected {int(inr.model.counters[index])}"
+    problems = inr.scoreboard.report()
+    assert not problems, "; ".join(problems)
     inr.fault_log = []
     inr.model.faults = []
 
@@ -251,8 +270,7 @@ async def queue_overflow(inr: Inr):
 async def test_faults_and_counters(dut):
     """Every fault kind, every counter, queue overflow, the interrupt and the abort deadline."""
     inr = Inr(dut)
-    await inr.start(timeout=None, retention=None, irq=False)
-    await quiet_timers(inr)
+    await inr.start(irq=False)
     inr.loose_counters.add(Counter.STALE_BEATS)
 
     # Groups: root, below the root, without quota, and one holding the rest of the pool
@@ -264,10 +282,11 @@ async def test_faults_and_counters(dut):
     await interrupt_enable_and_clear(inr)
     await header_faults(inr)
     await operation_faults(inr)
+    await memory_faults(inr)
     await dropped_sends(inr)
     await inr.finish()
     for index in range(COUNTERS):
-        if index not in (Counter.ECC_CORRECTED, Counter.ECC_UNCORRECTABLE, Counter.STALE_BEATS):
+        if index != Counter.STALE_BEATS:
             assert inr.model.counters[index] > 0, f"no stimulus for counter {Counter(index).name}"
     await queue_overflow(inr)
 
@@ -283,11 +302,7 @@ async def test_faults_and_counters(dut):
 
 
 async def abort_deadline(inr: Inr, timeout: int = 1024):
-    await inr.write(Reg.IRQ_ENABLE, 1)
-    await inr.write(Reg.RETENTION, 4 * timeout)
-    inr.model.write_timer("retention", 4 * timeout)
-    await inr.write(Reg.TIMEOUT, timeout)
-    inr.model.write_timer("timeout", timeout)
+    await inr.configure(timeout=timeout, retention=4 * timeout, irq=True)
     await inr.group_create(gid=810, children=mask_of([6, 22]), root=True, quota=2)
     first = await inr.contribute(port=6, gid=810, seq=0, data=np.ones(8, np.float32))
     start = first.start_cycle
