@@ -166,7 +166,7 @@ async def test_narrow_partials_below_root(dut):
     inr = await started(dut)
     gid = 450
     pairs = (("e4m3", 448.0, 448.0), ("e5m2", 57344.0, 57344.0), ("fp16", 65504.0, 65504.0),
-             ("bf16", LARGEST_FINITE[DType.BF16], 2.0 ** 120))
+             ("bf16", LARGEST_FINITE[DType.BF16], 2.0 ** 119))
     for dtype_name, first, second in pairs:
         ports = spread_children(gid % 16, 2)
         await inr.group_create(gid=gid, children=mask_of(ports), parent_port=61, root=False, dtype=dtype_name,
