@@ -119,7 +119,9 @@ class Expected:
         free = 0
         if self.payload is not None:
             free = self.payload.free_flags
-            if self.payload.flags is None:
+
+            # The flags of a discarded packet may come from poisoned words
+            if self.payload.flags is None or self.discard:
                 flags = None
         if flags is not None and (seen.flags ^ flags) & ~free:
             errors.append(f"flags {seen.flags:#x}, expected {flags:#x}")
