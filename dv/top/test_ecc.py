@@ -109,7 +109,7 @@ async def test_ecc_double_bit_open(dut):
         transfer = await inr.contribute(port=ports[2], gid=710, seq=seq, data=data[ports[2]])
         assert transfer.outcome.action == "abort_to_sender"
 
-    # The slot came back: the next operation gets it instead of a no-slot NACK
+    # The freed slot takes the next operation instead of a no-slot NACK
     data = {port: exact_values(rng, DType.FP32, 128) for port in ports}
     for port in ports:
         transfer = await inr.contribute(port=port, gid=710, seq=2, data=data[port])

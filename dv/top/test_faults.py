@@ -273,7 +273,7 @@ async def test_faults_and_counters(dut):
     await inr.start(irq=False)
     inr.loose_counters.add(Counter.STALE_BEATS)
 
-    # Groups: root, below the root, without quota, and one holding the rest of the pool
+    # Root, below the root, without quota, and one holding the rest of the pool
     await inr.group_create(gid=800, children=mask_of([2, 18]), root=True, quota=4)
     await inr.group_create(gid=801, children=mask_of([3, 19]), parent_port=62, root=False, quota=4, rank=5)
     await inr.group_create(gid=802, children=mask_of([4]), root=True, quota=0)

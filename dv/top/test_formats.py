@@ -148,7 +148,7 @@ async def test_narrow_edges(dut):
             await inr.contribute(port=port, gid=gid, seq=0, data=payload)
         multicast = await inr.wait_multicast(gid, 0)
 
-        # Independent of the model: FP32 sum, then the narrowing rules
+        # FP32 sum narrowed by the rules, without the model
         total = (payloads[0].astype(np.float32) + payloads[1].astype(np.float32)).astype(np.float32)
         bits, flags = narrow(total, dtype)
         seen = np.frombuffer(multicast.payload, BITS[dtype])
