@@ -9,7 +9,7 @@ from enum import Enum
 import numpy as np
 
 from .numeric import (ELEMENT_BYTES, ElementCheck, Reduction, accumulation_type,
-                      widen)
+                      narrow, widen)
 from .packet import (DATA_OPCODES, FAULT_COUNTER, GROUP_VISIT_PERIOD, GROUPS,
                      HEADER_BYTES, MAX_ELEMENTS, PORTS, SERIAL_HALF,
                      SEQUENCE_RANGE, SLOT_VISIT_PERIOD, SLOTS, TIMER_MINIMUM,
@@ -154,7 +154,9 @@ class Expected:
         free = 0
         if self.payload is not None:
             free = self.payload.free_flags
-            if self.payload.flags is None:
+
+            # The flags of a discarded packet may come from poisoned words
+            if self.payload.flags is None or self.discard:
                 flags = None
         if flags is not None and (seen.flags ^ flags) & ~free:
             errors.append(f"flags {seen.flags:#x}, expected {flags:#x}")
@@ -207,6 +209,7 @@ class Entry:
     data_complete: bool = False
     flags: int = 0
     poisoned_input: bool = False
+    poisoned: bool = False
     opened_below: bool = False
     inputs: list = field(default_factory=list)
     senders: list = field(default_factory=list)
@@ -612,6 +615,23 @@ class NodeModel:
             return True
         return False
 
+    def memory_error(self, gid: int, seq: int, words: int = 1):
+        """The bank finds uncorrectable words in the operation's slot."""
+        self.counters[Counter.ECC_UNCORRECTABLE] += words
+        group = self.groups[gid]
+        entry = group.entry(seq)
+        if entry is None:
+            return
+        if entry.state in (State.COLLECT, State.UPWAIT):
+            self._abort(group, entry, up=True, kind=FaultKind.POISON)
+        elif entry.state == State.RETAIN:
+            entry.poisoned = True
+
+    def poison_input(self, gid: int, seq: int):
+        """The next send from the operation's slot will read a poisoned word."""
+        entry = self.groups[gid].entry(seq)
+        entry.poisoned_input = True
+
     # --------------------------------------------------------------------------
     # Output helpers
     # --------------------------------------------------------------------------
@@ -806,13 +826,13 @@ class NodeModel:
     def _emit_resend(self, group: Group, entry: Entry):
         partial = entry.partial_packet
         self._emit(self._droppable(self._data(group, entry, "resend", Direction.UP, group.config.parent_port,
-                                              False, partial.payload, 0, same_as=partial), Counter.RESENDS))
+                                              False, partial.payload, 0, discard=entry.poisoned_input, same_as=partial), Counter.RESENDS))
         self.counters[Counter.RESENDS] += 1
 
     def _replay(self, group: Group, entry: Entry, port: int):
         multicast = entry.phase_packet
         self._emit(self._droppable(self._data(group, entry, "replay", Direction.DOWN, port, False,
-                                              multicast.payload, entry.flags, same_as=multicast),
+                                              multicast.payload, entry.flags, discard=entry.poisoned_input, same_as=multicast),
                                    Counter.REPLAYS))
         self.counters[Counter.REPLAYS] += 1
 
@@ -977,6 +997,7 @@ class NodeModel:
             entry.history = []
             self._open_timers(group, entry)
             self._mark(entry)
+            entry.poisoned = False
 
         if entry.state == State.COLLECT and not entry.bitmap & bit:
             return self._accept(group, header, entry, frame, truncated)
@@ -988,6 +1009,11 @@ class NodeModel:
                 self.counters[Counter.DUPLICATES] += 1
                 entry.late_duplicates.append((self.now, header.rank))
                 return Outcome("duplicate")
+            if entry.poisoned:
+                self._emit(self._control(group, header.seq, Opcode.ABORT, Direction.DOWN, header.rank,
+                                         multicast=False, kind="abort_child"))
+                self._fault(FaultKind.POISONED_RETAIN, group.gid, header.seq, header.rank)
+                return Outcome("abort_to_sender", FaultKind.POISONED_RETAIN)
             if self.timed and self.now < entry.complete_time + EVENT_SLACK:
                 self._maybe_replay(group, entry, header.rank, duplicate=False)
                 return Outcome("replay_or_duplicate")
@@ -1032,13 +1058,17 @@ class NodeModel:
         raw = self._payload(frame, header)
         entry.result_raw = raw
         entry.result_dtype = DType(header.dtype)
+
+        # Stored in FP32 and narrowed again, so a RESULT in the group's type keeps its bits
+        # The multicast header leaves before the data is narrowed, so it keeps the RESULT's flags
+        bits, _ = narrow(widen(raw, header.dtype, header.count), group.config.dtype)
         entry.flags = header.flags
         entry.state = State.RETAIN
         entry.data_complete = False
         entry.retain_time = self.now
         entry.operation.outcome, entry.operation.ended = "result", self.now
         self._mark(entry)
-        stored = ElementCheck.from_raw(raw, header.dtype, header.count, flags=header.flags)
+        stored = ElementCheck(group.config.dtype, bits, np.ones(header.count, dtype=bool), flags=entry.flags)
         entry.phase_packet = self._data(group, entry, "result_multicast", Direction.DOWN,
                                         group.config.children, True, stored, header.flags,
                                         discard=truncated,

@@ -195,6 +195,7 @@ REG_RESET = {
     Reg.GRP_CONFIG:      0,
     Reg.GRP_QUOTA:       0,
     Reg.GRP_STATUS:      0,
+    Reg.GRP_BASE:        0,
     Reg.FAULT_HEAD0:     0,
     Reg.FAULT_HEAD1:     0,
     Reg.FAULT_HEAD2:     0,

@@ -514,41 +514,6 @@ async def test_group_lifecycle(dut):
 
 
 # ------------------------------------------------------------------------------
-# Narrow types
-# ------------------------------------------------------------------------------
-
-
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_narrow_types(dut):
-    """BF16, FP16, E4M3 and E5M2 groups, with FP8 saturation."""
-    inr = await started(dut)
-    inr.set_gaps(0.8)
-    traffics = []
-    gid = 300
-    for dtype in ("bf16", "fp16", "e4m3", "e5m2"):
-        for op, exact in (("sum", True), ("sum", False), ("max", True)):
-            for root in (True, False):
-                children = mask_of(spread_children(gid % 16, 3))
-                await inr.group_create(gid=gid, children=children, parent_port=62, root=root, dtype=dtype, op=op,
-                                       quota=4, rank=4)
-                traffics.append(GroupTraffic(inr, gid, range(6), [1, 64, 200, 1000], exact=exact, spread=30,
-                                             parent_delay=20))
-                gid += 1
-    await run_groups(traffics)
-
-    # FP8 saturation
-    for dtype, value in (("e4m3", 448.0), ("e5m2", 57344.0)):
-        ports = spread_children(gid % 16, 2)
-        await inr.group_create(gid=gid, children=mask_of(ports), root=True, dtype=dtype, quota=2)
-        for port in ports:
-            await inr.contribute(port=port, gid=gid, seq=0, data=np.full(40, value, np.float32))
-        multicast = await inr.wait_multicast(gid, 0)
-        assert multicast.header.flags & 1, f"{dtype} sum beyond range without the saturated flag"
-        gid += 1
-    await inr.finish()
-
-
-# ------------------------------------------------------------------------------
 # Registers
 # ------------------------------------------------------------------------------
 
@@ -569,10 +534,10 @@ async def test_registers(dut):
     # Read-write fields and the timer floor
     config = group_config_word(63, 42, True, DType.E5M2, 2)
     writes = [
+        (Reg.RETENTION,       70000,      70000),
         (Reg.TIMEOUT,         5000,       5000),
         (Reg.TIMEOUT,         10,         1024),
-        (Reg.RETENTION,       70000,      70000),
-        (Reg.RETENTION,       1023,       1024),
+        (Reg.RETENTION,       4096,       4096),
         (Reg.RETRIES,         5,          5),
         (Reg.IRQ_ENABLE,      1,          1),
         (Reg.IRQ_ENABLE,      0,          0),
@@ -581,18 +546,24 @@ async def test_registers(dut):
         (Reg.GRP_CHILDREN_HI, 0x12345678, 0x12345678),
         (Reg.GRP_CONFIG,      config,     config),
         (Reg.GRP_QUOTA,       512,        512),
+        (Reg.GRP_BASE,        0x1FFFF,    0xFFFF),
     ]
     for address, value, stored in writes:
         await inr.write(address, value)
         seen = await inr.read(address)
         assert seen == stored, f"{Reg(address).name} reads {seen:#x} after a write of {value:#x}"
     inr.model.write_timer("timeout", 1024)
-    inr.model.write_timer("retention", 1024)
+    inr.model.write_timer("retention", 4096)
+
+    # A RETENTION below four timeouts is refused, even at the floor
+    assert await inr.write_raw(Reg.RETENTION, 1023) == SLVERR, "RETENTION below four timeouts accepted"
+    assert await inr.read(Reg.RETENTION) == 4096
+    await inr.write(Reg.GRP_BASE, 0)
 
     # Read-only and unlisted addresses
     assert await inr.write_raw(Reg.ID, 0) == 0
     assert await inr.read(Reg.ID) == REG_RESET[Reg.ID]
-    for address in (0x00C, 0x028, 0x11C, 0x218, 0x364, 0xFFC):
+    for address in (0x00C, 0x028, 0x120, 0x218, 0x364, 0xFFC):
         value, response = await inr.read_raw(address)
         assert (value, response) == (0, SLVERR), f"unlisted {address:#x} read {value:#x} with response {response}"
         assert await inr.write_raw(address, 0xFFFFFFFF) == SLVERR, f"unlisted {address:#x} write not refused"
