@@ -140,10 +140,12 @@ Finite, not exact in the type          Rounded, flag inexact    Rounded, flag in
 =====================================  =======================  ===========================
 
 The canonical NaNs are 0x7FC0 (BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E
-(E5M2), and a narrowed NaN raises flag invalid. The flags of a narrowed
-packet are the OR of the flags of the FP32 result and those raised by
-narrowing its elements. A RESULT received in a narrow type is widened
-exactly, stored in FP32 and narrowed again for its multicast, so its
+(E5M2), and a narrowed NaN raises flag invalid. The header of a root
+multicast, and of its replays, carries the OR of the flags of the FP32 result
+and those raised by narrowing its elements. A result multicast and its
+replays carry the flags of the parent's RESULT unchanged, because the header
+leaves before the data is narrowed. A RESULT received in a narrow type is
+widened exactly, stored in FP32 and narrowed again for its multicast, so its
 elements come back with the bits they arrived with.
 
 Header and length errors
