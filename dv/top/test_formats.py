@@ -242,7 +242,7 @@ async def test_narrow_result_multicast(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_wide_result_narrowed(dut):
-    """A RESULT in FP32 for a narrow group is narrowed for its multicast, with the flags ORed."""
+    """A RESULT in FP32 for a narrow group is narrowed for its multicast and keeps the RESULT's flags."""
     inr = await started(dut)
     rng = inr.np_rng
     gid = 520
@@ -258,8 +258,9 @@ async def test_wide_result_narrowed(dut):
         values[:4] = [np.nan, 1.0e38, -1.0e38, 0.0]
         await inr.parent_result(gid, 0, values, flags=Flag.INEXACT, dtype=DType.FP32)
         multicast = await inr.wait_multicast(gid, 0)
-        bits, flags = narrow(values, dtype)
+        bits, _ = narrow(values, dtype)
         assert list(np.frombuffer(multicast.payload, BITS[dtype])) == list(bits)
-        assert multicast.header.flags == flags | Flag.INEXACT
+        assert multicast.header.flags == Flag.INEXACT, \
+            f"{dtype.name}: flags {multicast.header.flags:#x}, expected the RESULT's {int(Flag.INEXACT):#x}"
         gid += 1
     await inr.finish()
