@@ -178,6 +178,17 @@ def mutable_lines(path):
         yield number, text
 
 
+def added_lines(path, since):
+    """Line numbers of the file that are new or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def mutants_of(text):
     indent = text[:len(text) - len(text.lstrip())]
     body = text.strip()
@@ -234,6 +245,8 @@ def header(seed):
         "# picked by SHA-256 of the seed and the line. Control rows are the lines",
         "# of ctx, slot, track, retx, fault and csr, and elsewhere the lines that",
         "# name a handshake or state signal. All other rows are data path.",
+        "# A draw with --since takes only the lines of the named units that are",
+        "# new or changed since a commit, and adds --count rows per unit.",
         "#",
         "# Rows are only added. A row is removed only if it fails to build or its",
         "# line is gone. A survivor that eqy proves equivalent reads \"equivalent\",",
@@ -281,6 +294,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
     parser.add_argument("--seed", type=int, default=None)
+    parser.add_argument("--since", default=None, help="draw only lines added since this commit")
+    parser.add_argument("--count", type=int, default=0, help="rows per unit drawn with --since")
     args = parser.parse_args()
 
     table_seed, rows = read_table()
@@ -304,15 +319,22 @@ def main():
         # Lines of this unit, in file order, then shuffled
         candidates = []
         for name in files:
+            fresh = added_lines(RTL / name, args.since) if args.since else None
             for number, text in mutable_lines(RTL / name):
+                if fresh is not None and number not in fresh:
+                    continue
                 if mutants_of(text) and (f"rtl/{name}", text.strip()) not in taken:
                     candidates.append(f"{name}:{number}")
 
-        # Rows already drawn count against the share, so a rerun adds nothing
+        # Rows already drawn count against the share, so a rerun adds nothing.
+        # A draw of new lines adds its count of rows of either class.
         need = dict(zip(("control", "data"), SHARES[unit]))
         for row in rows:
             if row["unit"] == unit:
                 need[row["class"]] -= 1
+        if args.since:
+            need = {"control": args.count, "data": args.count}
+            budget = args.count
 
         for item in shuffled(candidates, seed):
             name, number = item.split(":")
@@ -321,6 +343,10 @@ def main():
             if need[kind] <= 0:
                 continue
             need[kind] -= 1
+            if args.since:
+                budget -= 1
+                if budget <= 0:
+                    need = {"control": 0, "data": 0}
             operator, new = pick(seed, f"{name}:{text.strip()}", mutants_of(text))
             added.append({
                 "id": f"m{next_id:02d}", "unit": unit, "file": f"rtl/{name}", "line": number,
