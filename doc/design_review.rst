@@ -11,7 +11,10 @@ The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
 budgets. Findings 11 to 16 came from a second reading of the plan, and
-findings 17 to 20 from the Murphi model of the retransmission protocol. Each
+findings 17 to 20 from the Murphi model of the retransmission protocol.
+Findings 21 to 27 came from the pipeline model, from the top-level tests of
+retransmission, formats and faults, and from reading the changes of this
+release against the specification. Each
 finding was shown with a failing case. The fix is part of
 the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
@@ -187,3 +190,58 @@ bench and test, or the run, that covers the finding, in the form
      - Only an entry opened by a child's contribution or ABORT arms the
        deadline.
      - ``pipe::test_parent_abort_opens_nothing``
+   * - 21
+     - Three contributions open operations one, two and three cycles apart
+       with two slots left. The allocation at P5 can take a candidate that an
+       event one stage ahead has already taken.
+     - High
+     - Every taker ahead of the reader is passed over at P3, P4 and P5, and
+       an assertion in inr_slot refuses a candidate or an allocation of a
+       slot that has an owner or waits in the return queue.
+     - ``pipe::test_alloc_near_empty``
+   * - 22
+     - Uncorrectable errors in five slots of one bank in one cycle burst.
+       The four-entry poison queue drops the fifth event, and its operation
+       waits until its own send-done.
+     - Medium
+     - A poison-pending bit per slot, with the slot's generation, drained
+       one per cycle into the owner lookup. No event is lost.
+     - ``pipe::test_poison_burst``, ``top::test_ecc_poison_burst``
+   * - 23
+     - The completing partial waits in the egress output queue with TREADY
+       low, and the parent's RETRANSMIT_REQUEST arrives. The send-done has
+       already set data complete, so a partial that never left is resent.
+     - Medium
+     - A send is reported finished when its last beat is transferred at
+       TLAST, so data complete stays clear until then.
+     - ``top::test_parent_retx_every_state``, ``top::test_model_cases``
+   * - 24
+     - Forty duplicates of a retained operation meet an egress with every
+       send context busy. Dropped replays are counted in REPLAYS as well as
+       SEND_DROPPED.
+     - Low
+     - REPLAYS and RESENDS step when the egress takes the send.
+     - ``top::test_faults_and_counters``, ``top::test_egress_backpressure``
+   * - 25
+     - A final-beat event reaches the egress before its send request, for
+       example after a long stall of the event pipeline. The event is lost
+       and the packet waits for a beat that has already passed.
+     - Medium
+     - The egress records early final events per slot and generation, and a
+       send bound later to that slot reads its beats back.
+     - ``egress::test_early_events``
+   * - 26
+     - RETENTION is written below four times TIMEOUT. A child that lost the
+       result exhausts its retries after the slot is released, gets a stale
+       NACK and aborts an operation its siblings completed.
+     - Medium
+     - The register file refuses such a write with SLVERR and keeps both
+       registers.
+     - ``csr::test_retention_rule``, ``top::test_retention_rule``
+   * - 27
+     - An FP32 RESULT reaches a group of a narrow type. Its multicast header
+       leaves before the data is narrowed, so the narrowing flags cannot be
+       ORed into it.
+     - Low
+     - The specification gives a result multicast the RESULT's own flags.
+     - ``top::test_wide_result_narrowed``
