@@ -89,18 +89,23 @@ module inr_bank
     end
   end
 
+  // One loop level per slot keeps the elaboration under the unroll limits of
+  // the synthesis front end at 512 slots
+  logic [WORDS-1:0] valid_set_mask;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      valid_set_mask[slot*WORDS_PER_SLOT_BANK+:WORDS_PER_SLOT_BANK] =
+          (valid_set && valid_slot_r[slot]) ? valid_word_r : '0;
+    end
+  end
+
   // A free in the same cycle as a write-back clears the bit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_valid_r <= '0;
     end else begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        for (int word = 0; word < WORDS_PER_SLOT_BANK; word++) begin
-          if (valid_set && valid_slot_r[slot] && valid_word_r[word]) begin
-            word_valid_r[slot*WORDS_PER_SLOT_BANK+word] <= 1'b1;
-          end
-        end
-      end
+      word_valid_r <= word_valid_r | valid_set_mask;
       if (free_valid_r) begin
         word_valid_r[{free_r.slot[SLOT_INDEX_W-1:0], WORD_SEL_W'(0)}+:WORDS_PER_SLOT_BANK] <= '0;
       end
