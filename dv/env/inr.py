@@ -171,6 +171,10 @@ class Inr:
         self.dut.i_rst_n.value = 0
         for source in self.sources:
             source.flush()
+
+        # A beat stalled at the reset may drop TVALID without a handshake
+        for sink in self.sinks:
+            sink.flush()
         await self.cycles(length)
         for sink in self.sinks:
             sink.flush()
