@@ -419,7 +419,11 @@ error marks the slot poisoned, so later duplicates get an ABORT.
 When no send context is free at completion, the send waits in a pending-send
 queue with room for one entry per slot and the payload is still released. The
 send then reads the slot back when a context frees. A replay or resend that
-finds no free context is dropped and counted, and its sender retries.
+finds no free context waits in the same queue if the queue is empty, and is
+otherwise dropped and counted, and its sender retries. The queue therefore
+holds at most one replay or resend, beside at most one send per slot that
+ends a phase, because the slot of a replay or resend has already finished
+its phase.
 
 Timers
 ------
