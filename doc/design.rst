@@ -399,6 +399,28 @@ the narrowing stages, because the shorter path would overtake them. Credits
 count the output beats that the beats in flight will push, so the four-entry
 output queue sustains one slot beat per cycle.
 
+Send-done
+---------
+
+A send is done when its port transfers the last beat of the packet (TLAST
+with TREADY), not when that beat enters the output queue. The last beat
+carries the number of its context through the narrowing stages and the
+output queue, and the context stays busy until the beat leaves. The report
+carries the poison and flags gathered while the packet was issued. A replay
+or resend that finds no free context is reported at once as not sent.
+
+The states of a send context are listed in the following table.
+
+======  =====================================================================
+State   Meaning
+======  =====================================================================
+IDLE    Free once the responses of its earlier reads have returned
+WAIT    Bound, gathering final beats and waiting for the port
+ACTIVE  Issuing beats to the port
+DRAIN   Last beat issued, waiting to be transferred
+FINISH  Send-done offered to the done queue
+======  =====================================================================
+
 Header flags
 ------------
 
@@ -430,7 +452,9 @@ A final-beat event that matches neither a bound context nor the send being
 bound is recorded in a per-slot flag with its generation. A send bound later
 to that slot and generation reads every beat, as a send bound from the
 pending queue does, so the beat of the early event is not lost. An old entry
-that matches by chance only costs the reads.
+that matches by chance only costs the reads. Only contexts in WAIT or
+ACTIVE take events, so an event for a later send of the slot of a context in
+DRAIN is recorded here as well.
 
 Flop storage
 ------------
@@ -445,7 +469,7 @@ Array                       Count  Size (bits)   Reason
 Beat window                 4      8 x 1,024     Written by four banks and a response in one
                                                  cycle. Eight beats cover the read-back
                                                  round trip at one beat per cycle
-Output queue                4      4 x 1,219     Room for the beats of S1, both narrowing
+Output queue                4      4 x 1,221     Room for the beats of S1, both narrowing
                                                  stages and one leaving
 Final-beat events           1      4 x 1,047     One registered event per bank
 Probe responses             1      4 x 1,024     Registered responses for the flag units

@@ -57,6 +57,7 @@ module inr_egress
   // Context view, indexed by context id = sel * PORTS + port
   logic        [  SEND_CONTEXTS-1:0] ctx_free;
   logic        [  SEND_CONTEXTS-1:0] ctx_busy;
+  logic        [  SEND_CONTEXTS-1:0] ctx_open;
   slot_t       [  SEND_CONTEXTS-1:0] ctx_slot;
   gen_t        [  SEND_CONTEXTS-1:0] ctx_gen;
   dtype_e      [  SEND_CONTEXTS-1:0] ctx_dtype;
@@ -218,10 +219,12 @@ module inr_egress
   logic       [BANKS-1:0][SEND_CONTEXTS-1:0] evt_match;
   logic       [BANKS-1:0][SEND_CONTEXTS-1:0] evt_match_r;
 
+  // A context whose last beat waits for TREADY takes no more events, so an
+  // event for a later send of its slot is kept as an early event.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
-        evt_match[bank][ctx] = i_final_valid[bank] && ctx_busy[ctx] &&
+        evt_match[bank][ctx] = i_final_valid[bank] && ctx_open[ctx] &&
             i_final[bank].slot == ctx_slot[ctx] && i_final[bank].gen == ctx_gen[ctx];
       end
     end
@@ -570,6 +573,7 @@ module inr_egress
     logic        [CTX_PER_PORT-1:0]                   crc_port;
     logic        [CTX_PER_PORT-1:0]                   free_port;
     logic        [CTX_PER_PORT-1:0]                   busy_port;
+    logic        [CTX_PER_PORT-1:0]                   open_port;
     slot_t       [CTX_PER_PORT-1:0]                   slot_port;
     gen_t        [CTX_PER_PORT-1:0]                   gen_port;
     dtype_e      [CTX_PER_PORT-1:0]                   dtype_port;
@@ -590,6 +594,7 @@ module inr_egress
       assign crc_port[sel]        = crc_valid[Ctx];
       assign ctx_free[Ctx]        = free_port[sel];
       assign ctx_busy[Ctx]        = busy_port[sel];
+      assign ctx_open[Ctx]        = open_port[sel];
       assign ctx_slot[Ctx]        = slot_port[sel];
       assign ctx_gen[Ctx]         = gen_port[sel];
       assign ctx_dtype[Ctx]       = dtype_port[sel];
@@ -623,6 +628,7 @@ module inr_egress
         .i_crc       (bind_crc),
         .o_ctx_free  (free_port),
         .o_ctx_busy  (busy_port),
+        .o_ctx_open  (open_port),
         .o_ctx_slot  (slot_port),
         .o_ctx_gen   (gen_port),
         .o_ctx_dtype (dtype_port),

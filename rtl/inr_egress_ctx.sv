@@ -44,6 +44,7 @@ module inr_egress_ctx
     input logic i_activate,
     input logic i_finish,
     input logic i_finish_poisoned,
+    input logic i_sent,
     input logic i_done_ack,
 
     // Status
@@ -203,12 +204,15 @@ module inr_egress_ctx
   // State
   // ============================================================================
 
+  // The send-done is held in DRAIN until the port has transferred the last
+  // beat, because the event pipeline takes a reported send as gone.
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
       CTX_IDLE:   if (i_bind_valid) state_nxt = CTX_WAIT;
       CTX_WAIT:   if (i_activate) state_nxt = CTX_ACTIVE;
-      CTX_ACTIVE: if (i_finish) state_nxt = CTX_FINISH;
+      CTX_ACTIVE: if (i_finish) state_nxt = CTX_DRAIN;
+      CTX_DRAIN:  if (i_sent) state_nxt = CTX_FINISH;
       CTX_FINISH: if (i_done_ack) state_nxt = CTX_IDLE;
       default:    state_nxt = CTX_IDLE;
     endcase
@@ -281,6 +285,9 @@ module inr_egress_ctx
 
   a_finish_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_finish |-> state_r == CTX_ACTIVE);
+
+  a_sent_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent |-> state_r == CTX_DRAIN);
 
   a_ack_finished :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_ack |-> state_r == CTX_FINISH);

@@ -20,11 +20,12 @@ package inr_egress_pkg;
   // Types
   // ============================================================================
 
-  typedef enum logic [1:0] {
-    CTX_IDLE   = 2'd0,
-    CTX_WAIT   = 2'd1,
-    CTX_ACTIVE = 2'd2,
-    CTX_FINISH = 2'd3
+  typedef enum logic [2:0] {
+    CTX_IDLE   = 3'd0,
+    CTX_WAIT   = 3'd1,
+    CTX_ACTIVE = 3'd2,
+    CTX_DRAIN  = 3'd3,
+    CTX_FINISH = 3'd4
   } ctx_state_e;
 
   typedef enum logic [1:0] {
@@ -40,7 +41,10 @@ package inr_egress_pkg;
     TOKEN_CTRL  = 2'd3
   } token_e;
 
+  // Output beat with the context whose send it ends, if any
   typedef struct packed {
+    logic                     send_last;
+    logic [CTX_SEL_W-1:0]     send_sel;
     logic [EGRESS_USER_W-1:0] tuser;
     logic                     tlast;
     logic [AXIS_KEEP_W-1:0]   tkeep;

@@ -23,6 +23,7 @@ module inr_egress_port
     input  logic        [         CRC_W-1:0] i_crc,
     output logic        [  CTX_PER_PORT-1:0] o_ctx_free,
     output logic        [  CTX_PER_PORT-1:0] o_ctx_busy,
+    output logic        [  CTX_PER_PORT-1:0] o_ctx_open,
     output slot_t       [  CTX_PER_PORT-1:0] o_ctx_slot,
     output gen_t        [  CTX_PER_PORT-1:0] o_ctx_gen,
     output dtype_e      [  CTX_PER_PORT-1:0] o_ctx_dtype,
@@ -102,6 +103,7 @@ module inr_egress_port
   logic       [  CTX_PER_PORT-1:0]                   rsp_to_ctx;
   logic       [  CTX_PER_PORT-1:0]                   activate;
   logic       [  CTX_PER_PORT-1:0]                   finish;
+  logic       [  CTX_PER_PORT-1:0]                   sent;
   logic       [         BANKS-1:0][CTX_PER_PORT-1:0] evt_for_ctx;
   beat_idx_t  [         BANKS-1:0]                   evt_beat;
   flags_t     [         BANKS-1:0]                   evt_flags;
@@ -170,6 +172,7 @@ module inr_egress_port
         .i_activate       (activate[sel]),
         .i_finish         (finish[sel]),
         .i_finish_poisoned(finish_poisoned),
+        .i_sent           (sent[sel]),
         .i_done_ack       (i_done_ack[sel]),
         .o_state          (ctx_state[sel]),
         .o_free           (o_ctx_free[sel]),
@@ -185,6 +188,7 @@ module inr_egress_port
     );
 
     assign o_ctx_busy[sel]  = ctx_state[sel] != CTX_IDLE;
+    assign o_ctx_open[sel]  = ctx_state[sel] inside {CTX_WAIT, CTX_ACTIVE};
     assign o_ctx_slot[sel]  = ctx_req[sel].slot;
     assign o_ctx_gen[sel]   = ctx_req[sel].gen;
     assign o_ctx_dtype[sel] = ctx_req[sel].dtype;
@@ -400,6 +404,7 @@ module inr_egress_port
 
   logic                     s1_valid_r;
   token_e                   s1_token_r;
+  logic   [  CTX_SEL_W-1:0] s1_sel_r;
   logic                     s1_last_r;
   logic                     s1_poison_r;
   logic                     s1_narrow_r;
@@ -629,6 +634,7 @@ module inr_egress_port
       s1_narrow_r  <= !ctrl_issue && act_narrow;
       s1_emit_r    <= !data_issue || issue_emit;
       s1_quarter_r <= issue_quarter;
+      s1_sel_r     <= active_sel_r;
       if (ctrl_issue) s1_token_r <= TOKEN_CTRL;
       else if (flush_issue) s1_token_r <= TOKEN_FLUSH;
       else if (next_r == '0) s1_token_r <= TOKEN_FIRST;
@@ -656,11 +662,12 @@ module inr_egress_port
   // header flags of a root multicast were collected before it started, so
   // the flags raised here are not used.
   typedef struct packed {
-    token_e     token;
-    logic       last;
-    logic       poison;
-    logic       emit;
-    logic [1:0] quarter;
+    token_e               token;
+    logic                 last;
+    logic                 poison;
+    logic                 emit;
+    logic [1:0]           quarter;
+    logic [CTX_SEL_W-1:0] sel;
   } item_t;
 
   item_t  [1:0] narrow_item_r;
@@ -683,7 +690,7 @@ module inr_egress_port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) narrow_valid_r <= '0;
     else narrow_valid_r <= {narrow_valid_r[0], s1_valid_r && s1_narrow_r};
-    narrow_item_r[0] <= '{s1_token_r, s1_last_r, s1_poison_r, s1_emit_r, s1_quarter_r};
+    narrow_item_r[0] <= '{s1_token_r, s1_last_r, s1_poison_r, s1_emit_r, s1_quarter_r, s1_sel_r};
     narrow_item_r[1] <= narrow_item_r[0];
   end
 
@@ -717,7 +724,8 @@ module inr_egress_port
           s1_last_r,
           s1_poison_r,
           s1_emit_r,
-          s1_quarter_r
+          s1_quarter_r,
+          s1_sel_r
       };
 
   always_comb begin
@@ -778,6 +786,8 @@ module inr_egress_port
     end
     if (pack_item.last && pack_item.token != TOKEN_CTRL) begin
       out_beat.tuser[TUSER_DISCARD_BIT] = discard;
+      out_beat.send_last                = 1'b1;
+      out_beat.send_sel                 = pack_item.sel;
     end
   end
 
@@ -810,6 +820,12 @@ module inr_egress_port
   assign o_tkeep = out_head.tkeep;
   assign o_tlast = out_head.tlast;
   assign o_tuser = out_head.tuser;
+
+  // Send-done on the last beat
+  always_comb begin
+    sent = '0;
+    if (o_tvalid && i_tready && out_head.send_last) sent[out_head.send_sel] = 1'b1;
+  end
 
   // ============================================================================
   // Assertions
@@ -862,6 +878,10 @@ module inr_egress_port
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_valid);
+
+  a_sent_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && out_head.send_last |-> o_tlast);
 
   a_ctrl_one_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_issue |-> !active_r);

@@ -42,6 +42,7 @@ class EgressBench:
         self.now = 0
         self.reset_cycles = 0
         self.tready_prob = [1.0] * m.PORTS
+        self.tlast_stall = [0] * m.PORTS
         self.rd_ready_prob = 1.0
         self.done_stall_prob = 0.0
         self.images = {}
@@ -67,6 +68,7 @@ class EgressBench:
         self.ctrl_index = {}
         self.ctrl_pushed = 0
         self.port_last_ctrl = [-1] * m.PORTS
+        self.stall_left = [None] * m.PORTS
         self.partial = [[] for _ in range(m.PORTS)]
         self.issued_count = 0
         self.done_count = 0
@@ -236,16 +238,27 @@ class EgressBench:
         dut = self.dut
         rng = self.rng
         tvalid = int(dut.o_tvalid.value)
+        tlast = int(dut.o_tlast.value) & tvalid
         ready = 0
         for port in range(m.PORTS):
             if rng.random() < self.tready_prob[port]:
                 ready |= 1 << port
+
+            # Hold each last beat for tlast_stall cycles
+            if (tlast >> port) & 1 and self.tlast_stall[port]:
+                if self.stall_left[port] is None:
+                    self.stall_left[port] = self.tlast_stall[port]
+                if self.stall_left[port] > 0:
+                    self.stall_left[port] -= 1
+                    self.stats["tlast_stalls"] += 1
+                    ready &= ~(1 << port)
+                elif (ready >> port) & 1:
+                    self.stall_left[port] = None
         dut.i_tready.value = ready
         if not tvalid:
             return
         tdata = int(dut.o_tdata.value)
         tkeep = int(dut.o_tkeep.value)
-        tlast = int(dut.o_tlast.value)
         tuser = int(dut.o_tuser.value)
         for port in range(m.PORTS):
             if not (tvalid >> port) & 1:
@@ -381,6 +394,14 @@ class EgressBench:
             self.expected.pop(key, None)
         elif done["poisoned"]:
             self.discards += 1
+
+        # A send is done once its last beat has been transferred
+        if sent and (key not in self.last_accept or self.last_accept[key] >= self.now):
+            self.error(f"send-done for {m.KIND_NAMES[request.kind]} {key} before its last "
+                       f"beat was transferred")
+        if sent and key in self.last_accept:
+            self.stats["max_done_delay"] = max(self.stats["max_done_delay"],
+                                               self.now - self.last_accept[key])
         want = m.expected_done(request, self.images[request.slot], sent)
         if done != want:
             self.error(f"send-done {key}: {done}, expected {want}")

@@ -500,3 +500,45 @@ async def test_retransmission(dut):
     if bench.drop_count != len(dropped):
         bench.error(f"SEND_DROPPED counted {bench.drop_count}, expected {len(dropped)}")
     assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_done_after_last_beat(dut):
+    """Send-dones wait for the last beat of their packet to be transferred."""
+    bench = await start(dut, 18)
+    pool = SlotPool(bench)
+
+    # Every kind of send with every port stalled
+    bench.tready_prob = [0.0] * m.PORTS
+    sends = [
+        (m.SEND_UP_PARTIAL, 16), (m.SEND_UP_PARTIAL, 300), (m.SEND_ROOT_MCAST, 1),
+        (m.SEND_ROOT_MCAST, 64), (m.SEND_RESULT_MCAST, 24), (m.SEND_REPLAY, 100),
+        (m.SEND_RESEND, 1), (m.SEND_RESEND, 57),
+    ]
+    for kind, elements in sends:
+        data_send(bench, pool, kind, elements, dtype=m.DT_INT32)
+    await cycles(bench, 200)
+    if bench.dones:
+        bench.error(f"{len(bench.dones)} send-dones with every TREADY low")
+    if int(dut.o_tvalid.value) != (1 << m.PORTS) - 1:
+        bench.error(f"TVALID {int(dut.o_tvalid.value):#x} with eight sends waiting")
+
+    # One port at a time, so the others stay held
+    for port in range(m.PORTS):
+        bench.tready_prob[port] = 1.0
+        await cycles(bench, 300)
+        held = sum(1 for key in bench.issued if key not in bench.observed)
+        if len(bench.dones) + held != len(sends):
+            bench.error(f"port {port} released: {len(bench.dones)} send-dones with {held} "
+                        f"packets still held")
+    await finish(bench)
+
+    # Each last beat held for a while, mixed with control packets
+    bench.tready_prob = [0.9, 1.0, 0.7, 1.0]
+    bench.tlast_stall = [30, 5, 60, 1]
+    bench.done_stall_prob = 0.2
+    await random_traffic(bench, 60)
+    await finish(bench, limit=80000)
+    if bench.stats["tlast_stalls"] == 0:
+        bench.error("no last beat was held")
+    assert not bench.errors, bench.errors[0]
