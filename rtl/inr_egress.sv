@@ -122,7 +122,7 @@ module inr_egress
   assign retry_kind = i_send.kind == SEND_REPLAY || i_send.kind == SEND_RESEND;
   assign head_bind  = head_valid && bind_any;
   assign send_bind  = i_send_valid && bind_any && !head_bind;
-  assign send_drop  = i_send_valid && !send_bind && retry_kind;
+  assign send_drop  = i_send_valid && !send_bind && retry_kind && pending_count != '0;
   assign send_push  = i_send_valid && !send_bind && !send_drop;
   assign bind_req   = head_bind ? head : i_send;
 

@@ -212,7 +212,7 @@ async def test_result_multicast_late(dut):
 
 @cocotb.test()
 async def test_dropped_replays(dut):
-    """Replays and resends that find no free context are dropped."""
+    """Replays and resends with no free context and a waiting send are dropped."""
     bench = await start(dut, 7)
     pool = SlotPool(bench)
 
@@ -228,13 +228,13 @@ async def test_dropped_replays(dut):
         if bench.dones[request.key()]["sent"]:
             bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} was not dropped")
 
-    # With the pending queue empty, a replay is dropped as well
+    # With the pending queue empty, a replay waits instead
     for _ in range(8):
         data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=200)
-    retries.append(data_send(bench, pool, m.SEND_REPLAY, 300))
+    waiting = data_send(bench, pool, m.SEND_REPLAY, 300)
     await finish(bench)
-    if bench.dones[retries[-1].key()]["sent"]:
-        bench.error("a replay that found no free context waited in the pending queue")
+    if not bench.dones[waiting.key()]["sent"]:
+        bench.error("a replay that found the pending queue empty was dropped")
     if bench.drop_count != len(retries):
         bench.error(f"{bench.drop_count} drops counted, expected {len(retries)}")
     assert not bench.errors, bench.errors[0]
