@@ -140,6 +140,7 @@ class ChildOperation:
         self.resends = 0
         self.next_resend = None
         self.result_cycle = None
+        self.sends = []
 
 
 class ParentOperation:
@@ -217,7 +218,7 @@ class TreeGroup:
         operation.next_resend = self.inr.cycle + self.child_timeout
         self.waiting[(port, seq)] = operation
         for _ in range(self.ingress.copies(Opcode.CONTRIBUTION)):
-            self.inr.queue(slice_of(port), self._frame(port, seq))
+            operation.sends.append(self.inr.queue(slice_of(port), self._frame(port, seq)))
 
     def _resend(self, port: int, seq: int):
         operation = self.children[port][seq]

@@ -9,7 +9,7 @@ import numpy as np
 
 from env import Inr, mask_of
 from env.traffic import Link, TreeGroup
-from model import Direction, FaultKind, NackReason, Opcode, State, retry_bound
+from model import Counter, Direction, FaultKind, NackReason, Opcode, State, retry_bound
 
 # Fault kinds that report an abort
 ABORT_FAULTS = (FaultKind.ABORT_TIMEOUT, FaultKind.ABORT_RECEIVED, FaultKind.POISON, FaultKind.TRUNCATED)
@@ -112,6 +112,13 @@ async def test_loss_recovery(dut):
             state = "never opened" if operation is None else f"{operation.outcome}, abort seen at " \
                 f"{operation.end_seen}, opened at {operation.opened}"
             neither.append(f"group {group.gid} seq {seq}: {state}, children {sorted(map(str, outcomes))}")
+            for port in group.ports:
+                child = group.children[port][seq]
+                inr.log.info("group %d seq %d port %d: %s, sent %s", group.gid, seq, port, child.outcome,
+                             [(transfer.start_cycle, str(transfer.outcome)) for transfer in child.sends])
+            for opcode in Opcode:
+                for packet in sent(inr, opcode, group.gid, seq):
+                    inr.log.info("group %d seq %d egress: %s", group.gid, seq, packet.describe())
 
     total = sum(len(group.seqs) for group in groups)
     inr.log.info("%d operations: %d completed (%.2f%%), %d ended in a reported abort within %d cycles, "
@@ -123,6 +130,9 @@ async def test_loss_recovery(dut):
                  sum(group.replays for group in groups), sum(group.nacks for group in groups),
                  sum(group.requests for group in groups))
     inr.log.info("%d cycles in %.1f s (%.0f cycles/s)", cycles, elapsed, cycles / elapsed)
+    counters = await inr.read_counters()
+    inr.log.info("replays sent %d, replays or resends dropped for want of a send context %d",
+                 counters[Counter.REPLAYS], counters[Counter.SEND_DROPPED])
     for line in neither[:20]:
         inr.log.error(line)
     await inr.finish(drain=4 * timeout)
