@@ -101,16 +101,32 @@ always ready, averaged over 20,000 cycles.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,177 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,172 | `make test TESTCASE=test_throughput` |
-| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,586 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,812 | `make test TESTCASE=test_throughput_nonroot` |
+| FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,167 | `make test TESTCASE=test_throughput` |
+| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,176 | `make test TESTCASE=test_throughput` |
+| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,563 | `make test TESTCASE=test_throughput` |
+| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,696 | `make test TESTCASE=test_throughput_nonroot` |
 | Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 34 | `make test TESTCASE=test_latency` |
-| Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | RECOVERY_FIGURE | `make test TESTCASE=test_loss_recovery SEED=11` |
+| Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 1,994 of 2,000 (99.70%) completed, 1 reported abort, 5 neither (missed, see known issues) | `make test TESTCASE=test_loss_recovery SEED=11` |
 | Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar` |
 | Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar` |
 | Bank, four beats per word in lockstep | one beat per cycle | 1.000 | `make test BENCH=bank` |
-SYNTH_ROWS
+
+Synthesis figures were measured before placement at the slow corner with a
+1,739 ps clock, data pins only, on the units as they stood during this
+release's work. inr_bank was synthesized before its word-valid mask was
+rewritten for the front end's unroll limit, a change of form only, and the
+others before the last merges. Each unit is reported with its setup slack
+against the target of no negative slack at 575 MHz.
+
+| Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Worst setup slack |
+|---|---|---|---|
+| inr_bank, 64 slots | 41,524 | 99 | +204.1 ps (BC +590.2 ps, hold +37.0 ps at WC) |
+| inr_xbar | 98,638 | 0 | +902.2 ps |
+| inr_ingress | 69,720 | 46 | +266.9 ps |
+| inr_track, 512 slots | 21,579 | 8 | +311.8 ps |
+| inr_ctx | 8,258 | 32 | +77.9 ps |
+| inr_alu, 4 lanes | 11,098 | 0 | +480.7 ps |
+| inr_egress, flop-array limit raised to 8,192 bits | 463,709 | 12 | +419.9 ps |
 
 Each unit has its own bench under `dv/`: `alu`, `bank`, `ingress`, `xbar`,
 `egress`, `pipe` (inr_ctx, inr_slot and inr_track together), `retx`, `fault`
@@ -138,4 +154,15 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-KNOWN_ROWS
+| `top::test_loss_recovery` | 99.70% of the operations complete in the network (target 99.5%), but 5 of the other 6 end without a reported abort. A replay that finds both send contexts of its port busy, and the pending-send queue not empty, is dropped, and a child that lost its result can lose all three of its replays and give up. The engine counts the drops in SEND_DROPPED but reports no abort. A replay that finds the queue empty now waits in it, which did not close the gap |
+| Full-design synthesis | SYNTH_STATUS |
+| Layout | `make pnr` runs one unit through the stock flow. No unit was laid out on this release. inr_csr routed with positive setup and hold slack at WC and BC and no DRC on an earlier release. A layout of inr_fault was started on this release and stopped in detailed routing to free memory |
+| Macro read-during-write | The register-file Liberty views state no rule for a read and a write of one row at the same edge. The simulation models return the old contents, which the accumulator words, the group context, slot track and slot return tables and both deadline wheels rely on |
+| Macro output between reads | The simulation models hold `rdata_out` while `ren_in` is low, which the Liberty views do not state. The wrapper relies on it |
+| Egress area | inr_egress synthesizes to 463,709 cells before placement (`make synth UNIT=inr_egress`, with the flop-array limit raised to 8,192 bits), about four times the crossbar, most of it the beat windows and the twelve 32-lane narrowing units |
+| Coverage and formal | Not yet built. cocotb-coverage is not installed, because no test defines cover points |
+| Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
+| Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
+| Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
+| STALE_BEATS at the top level | The reference model does not predict STALE_BEATS, so `top::test_faults_and_counters` leaves that counter unchecked |
+| Egress drop reserve | No test drives the send-done queue's reserve for dropped sends to its limit. The assertion `a_done_room` guards it |
