@@ -428,7 +428,8 @@ with TREADY), not when that beat enters the output queue. The last beat
 carries the number of its context through the narrowing stages and the
 output queue, and the context stays busy until the beat leaves. The report
 carries the poison and flags gathered while the packet was issued. A replay
-or resend that finds no free context is reported at once as not sent.
+or resend that finds no free context waits in the pending-send queue if the
+queue is empty, and is otherwise reported at once as not sent.
 
 The states of a send context are listed in the following table.
 
