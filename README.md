@@ -137,9 +137,17 @@ lint` runs Verilator `-Wall` and slang on the full design and on every unit,
 with the waivers in `rtl/inr_lint.vlt`, and `make elab` checks the whole
 design in Yosys for latches, combinational loops, undriven and multiply
 driven nets. `make mutants` applies each row of `dv/mutants/mutants.tsv` (34
-deliberate test bugs) to a copy of the tree and runs its named test. MUTANT_LINE
+deliberate test bugs) to a copy of the tree and runs its named test. In the run of `.ci/run` on this release, 33 of the 34
+were killed and m05 was proved equivalent by eqy, with the outcome of each row
+recorded in the table.
 
-CI_LINE
+`.ci/run` took about 20 minutes on an 8-core machine for this release: `make
+lint` 37 s, `make elab` 96 s, `make test` 386 s (185 tests passed and
+`top::test_loss_recovery` failed as listed) and `make mutants` 612 s, each on
+eight jobs. A run limited to two cores was not made on the final tree. On an
+earlier tree of this release, `make test` limited to two cores took 13
+minutes, and the mutants are estimated from their CPU time at about 40
+minutes on two cores.
 
 Not run for this release: coverage and formal proofs, which are not built
 yet, and the layout flow (`make pnr`), which is outside the per-landing CI.
@@ -155,7 +163,7 @@ table and reports a listed test that fails as a known issue.
 | Item | Reason |
 |---|---|
 | `top::test_loss_recovery` | 99.70% of the operations complete in the network (target 99.5%), but 5 of the other 6 end without a reported abort. A replay that finds both send contexts of its port busy, and the pending-send queue not empty, is dropped, and a child that lost its result can lose all three of its replays and give up. The engine counts the drops in SEND_DROPPED but reports no abort. A replay that finds the queue empty now waits in it, which did not close the gap |
-| Full-design synthesis | SYNTH_STATUS |
+| Full-design synthesis | `make synth` on the full design at 512 slots did not finish in the time of this release. It passed elaboration and was in technology mapping of the banks after about 50 minutes, so no full-design cell count or timing is reported, and the units are reported one by one in the results |
 | Layout | `make pnr` runs one unit through the stock flow. No unit was laid out on this release. inr_csr routed with positive setup and hold slack at WC and BC and no DRC on an earlier release. A layout of inr_fault was started on this release and stopped in detailed routing to free memory |
 | Macro read-during-write | The register-file Liberty views state no rule for a read and a write of one row at the same edge. The simulation models return the old contents, which the accumulator words, the group context, slot track and slot return tables and both deadline wheels rely on |
 | Macro output between reads | The simulation models hold `rdata_out` while `ren_in` is low, which the Liberty views do not state. The wrapper relies on it |
