@@ -5,7 +5,6 @@ inr_ram_1r1w.sv
 inr_alu_narrow_lane.sv
 inr_alu_narrow.sv
 inr_egress_pkg.sv
-inr_egress_queue.sv
 inr_egress_flags.sv
 inr_egress_ctx.sv
 inr_egress_pending.sv

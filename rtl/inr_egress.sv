@@ -143,18 +143,23 @@ module inr_egress
   logic   [         BANKS-1:0] send_hit;
   logic   [         BANKS-1:0] bind_hit;
 
+  // Final beat of the request's operation inside its element count. The
+  // function reads only the identifying fields of both records.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic beat_of(input final_evt_t event_in, input send_req_t request);
+    return event_in.slot == request.slot && event_in.gen == request.gen &&
+        ELEM_COUNT_W'({event_in.beat, LANE_IDX_W'(0)}) < request.elem_count;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     head_known = '0;
     head_flags = '0;
     send_known = '0;
     send_flags = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      head_hit[bank] = i_final_valid[bank] && i_final[bank].slot == head.slot &&
-          i_final[bank].gen == head.gen &&
-          ELEM_COUNT_W'({i_final[bank].beat, LANE_IDX_W'(0)}) < head.elem_count;
-      send_hit[bank] = i_final_valid[bank] && i_final[bank].slot == i_send.slot &&
-          i_final[bank].gen == i_send.gen &&
-          ELEM_COUNT_W'({i_final[bank].beat, LANE_IDX_W'(0)}) < i_send.elem_count;
+      head_hit[bank] = i_final_valid[bank] && beat_of(i_final[bank], head);
+      send_hit[bank] = i_final_valid[bank] && beat_of(i_final[bank], i_send);
       if (head_hit[bank]) begin
         head_known[i_final[bank].beat] = 1'b1;
         head_flags = head_flags | i_final[bank].flags;

@@ -801,7 +801,7 @@ module inr_egress_port
 
   assign out_push = pack_valid && pack_item.emit;
 
-  inr_egress_queue #(
+  inr_fifo #(
       .DEPTH(OUT_DEPTH),
       .T    (out_beat_t)
   ) u_out (

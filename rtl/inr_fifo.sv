@@ -19,7 +19,9 @@ module inr_fifo #(
     output logic [COUNT_W-1:0] o_count
 );
 
-  T                   mem_r      [DEPTH];
+  // The entries are one packed vector, so synthesis keeps them in flops
+  // however wide the entry is
+  T     [  DEPTH-1:0] entry_r;
   logic [  PTR_W-1:0] rd_ptr_r;
   logic [  PTR_W-1:0] rd_ptr_nxt;
   logic [  PTR_W-1:0] wr_ptr_r;
@@ -31,7 +33,7 @@ module inr_fifo #(
 
   assign o_ready = count_r != COUNT_W'(DEPTH);
   assign o_valid = count_r != '0;
-  assign o_data  = mem_r[rd_ptr_r];
+  assign o_data  = entry_r[rd_ptr_r];
   assign o_count = count_r;
   assign push    = i_valid & o_ready;
   assign pop     = o_valid & i_ready;
@@ -60,8 +62,10 @@ module inr_fifo #(
   end
 
   // Storage
-  always_ff @(posedge i_clk) begin
-    if (push) mem_r[wr_ptr_r] <= i_data;
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge i_clk) begin
+      if (push && wr_ptr_r == PTR_W'(entry)) entry_r[entry] <= i_data;
+    end
   end
 
   // ============================================================================

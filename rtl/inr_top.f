@@ -25,7 +25,6 @@ inr_ingress_align.sv
 inr_ingress_release.sv
 inr_ingress.sv
 inr_xbar.sv
-inr_egress_queue.sv
 inr_egress_flags.sv
 inr_egress_ctx.sv
 inr_egress_pending.sv
