@@ -417,13 +417,13 @@ is in COLLECT or UPWAIT aborts it the same way at once. In RETAIN such an
 error marks the slot poisoned, so later duplicates get an ABORT.
 
 When no send context is free at completion, the send waits in a pending-send
-queue with room for one entry per slot and the payload is still released. The
-send then reads the slot back when a context frees. A replay or resend that
-finds no free context waits in the same queue if the queue is empty, and is
-otherwise dropped and counted, and its sender retries. The queue therefore
-holds at most one replay or resend, beside at most one send per slot that
-ends a phase, because the slot of a replay or resend has already finished
-its phase.
+queue and the payload is still released. The send then reads the slot back
+when a context frees. A replay or resend that finds no free context waits in
+the same queue while fewer than 64 replays and resends wait there, and is
+otherwise dropped and counted, and its sender retries. The queue has room for
+512 sends that end a phase (one per slot) and the 64 replays and resends,
+because the slot of a replay or resend has already finished its phase. Sends
+leave the queue in the order in which they entered it.
 
 Timers
 ------
