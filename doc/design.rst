@@ -392,13 +392,31 @@ Egress
 ======
 
 Eight send contexts serve the four egress ports, two per port. A send request
-takes a free context at once or waits in a pending-send queue of 512 entries.
+takes a free context at once or waits in a pending-send queue of 576 entries.
 Final-beat events from the banks are matched on slot and generation against
 the bound contexts. An upward partial or a result multicast sends its header
 at once and each beat as its final event arrives, with an eight-beat window
 per port, and reads back the beats that it missed. A root multicast waits
 until every beat is final and then reads the result back. Send-done reports
 go to the event pipeline through a 16-entry queue.
+
+Pending sends
+-------------
+
+The pending-send queue (``inr_egress_pending``) is a RAM with a head register
+in front of it. The head binds ahead of a new request, so sends leave in the
+order in which they entered. Because the RAM read takes a cycle and the next
+entry is fetched only when the head register will be free, the queue binds
+at most one send every second cycle.
+
+Each slot has at most one waiting send that ends a phase, which 512 entries
+cover. The other 64 entries hold replays and resends, whose slots have
+already ended their phase. A registered count of the replays and resends in
+the queue, from push to bind, is checked as each request arrives. A replay or
+resend that finds no free context while 64 of them wait is dropped, counted
+in SEND_DROPPED and reported at once as not sent. The count is read before
+the bind of the same cycle, so a retry that leaves the queue then does not
+yet make room. A send that ends a phase is never dropped.
 
 Packing
 -------
@@ -427,9 +445,7 @@ A send is done when its port transfers the last beat of the packet (TLAST
 with TREADY), not when that beat enters the output queue. The last beat
 carries the number of its context through the narrowing stages and the
 output queue, and the context stays busy until the beat leaves. The report
-carries the poison and flags gathered while the packet was issued. A replay
-or resend that finds no free context waits in the pending-send queue if the
-queue is empty, and is otherwise reported at once as not sent.
+carries the poison and flags gathered while the packet was issued.
 
 The states of a send context are listed in the following table.
 
@@ -609,7 +625,7 @@ Slot track table            1      512 x 125       128x64      4 x 2
 Free list ring              1      512 x 13        128x64      4 x 1
 Slot return table           1      512 x 77        128x64      4 x 2
 Owner table                 1      512 x 26        128x64      4 x 1
-Pending sends               1      512 x 133       128x64      4 x 3
+Pending sends               1      576 x 133       128x64      5 x 3
 Slot deadlines              1      512 x 65        128x64      4 x 2
 Re-armed deadlines          1      512 x 34        128x64      4 x 1
 Group deadlines             1      1,024 x 51      128x64      8 x 1

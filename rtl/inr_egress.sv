@@ -6,10 +6,10 @@ module inr_egress
   import inr_pkg::*;
   import inr_egress_pkg::*;
 #(
-    parameter int WINDOW_BEATS  = 8,
-    parameter int POLL_DELAY    = 16,
-    parameter int DROP_RESERVE  = 4,
-    parameter int PENDING_DEPTH = SLOTS
+    parameter int WINDOW_BEATS    = 8,
+    parameter int POLL_DELAY      = 16,
+    parameter int DROP_RESERVE    = 4,
+    parameter int PENDING_RETRIES = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,9 +44,11 @@ module inr_egress
     output egress_count_t o_count
 );
 
+  localparam int PENDING_DEPTH = SLOTS + PENDING_RETRIES;
   localparam int CTRL_COUNT_W = $clog2(CTRL_QUEUE_DEPTH) + 1;
   localparam int DONE_COUNT_W = $clog2(SEND_DONE_DEPTH + 1);
   localparam int PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int RETRY_COUNT_W = $clog2(PENDING_RETRIES + 1);
   localparam int BUSY_W = $clog2(SEND_CONTEXTS + 1);
   localparam int BIND_LIMIT = SEND_DONE_DEPTH - DROP_RESERVE;
 
@@ -90,6 +92,8 @@ module inr_egress
   logic                              bind_any;
   send_req_t                         bind_req;
   logic        [PENDING_COUNT_W-1:0] pending_count;
+  logic        [  RETRY_COUNT_W-1:0] pending_retries;
+  logic                              pending_retries_full;
   logic        [         BUSY_W-1:0] busy_count;
 
   always_comb begin
@@ -118,11 +122,13 @@ module inr_egress
     end
   end
 
-  // The pending head is older, so it binds first
-  assign retry_kind = i_send.kind == SEND_REPLAY || i_send.kind == SEND_RESEND;
+  // The pending head is older, so it binds first. A replay or resend that
+  // finds no context is checked against the registered count, so a retry
+  // leaving the queue in the same cycle does not make room for it yet.
+  assign retry_kind = is_retry(i_send.kind);
   assign head_bind  = head_valid && bind_any;
   assign send_bind  = i_send_valid && bind_any && !head_bind;
-  assign send_drop  = i_send_valid && !send_bind && retry_kind && pending_count != '0;
+  assign send_drop  = i_send_valid && !send_bind && retry_kind && pending_retries_full;
   assign send_push  = i_send_valid && !send_bind && !send_drop;
   assign bind_req   = head_bind ? head : i_send;
 
@@ -176,16 +182,19 @@ module inr_egress
   assign bind_hit   = head_bind ? head_hit : send_bind ? send_hit : '0;
 
   inr_egress_pending #(
-      .DEPTH(PENDING_DEPTH)
+      .RETRIES(PENDING_RETRIES),
+      .DEPTH  (PENDING_DEPTH)
   ) u_pending (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (send_push),
-      .i_push_req  (i_send),
-      .o_head_valid(head_valid),
-      .o_head      (head),
-      .i_pop       (head_bind),
-      .o_count     (pending_count)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (send_push),
+      .i_push_req    (i_send),
+      .o_head_valid  (head_valid),
+      .o_head        (head),
+      .i_pop         (head_bind),
+      .o_count       (pending_count),
+      .o_retries     (pending_retries),
+      .o_retries_full(pending_retries_full)
   );
 
   // ============================================================================
@@ -763,6 +772,11 @@ module inr_egress
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send_push |-> int'(pending_count) < PENDING_DEPTH);
+
+  // At most one send per slot ends a phase, so such a send always finds room
+  a_phase_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_push && !retry_kind |-> int'(pending_count) - int'(pending_retries) < SLOTS);
 
   a_one_bind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bind_valid));

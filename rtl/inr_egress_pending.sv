@@ -4,10 +4,13 @@
 
 module inr_egress_pending
   import inr_pkg::*;
+  import inr_egress_pkg::*;
 #(
-    parameter  int DEPTH   = SLOTS,
+    parameter  int RETRIES = 64,
+    parameter  int DEPTH   = SLOTS + RETRIES,
     localparam int ADDR_W  = $clog2(DEPTH),
-    localparam int COUNT_W = $clog2(DEPTH + 1)
+    localparam int COUNT_W = $clog2(DEPTH + 1),
+    localparam int RETRY_W = $clog2(RETRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,7 +22,9 @@ module inr_egress_pending
     output send_req_t o_head,
     input  logic      i_pop,
 
-    output logic [COUNT_W-1:0] o_count
+    output logic [COUNT_W-1:0] o_count,
+    output logic [RETRY_W-1:0] o_retries,
+    output logic               o_retries_full
 );
 
   logic      [ ADDR_W-1:0] wr_ptr_r;
@@ -30,6 +35,7 @@ module inr_egress_pending
   logic                    head_valid_r;
   send_req_t               head_r;
   send_req_t               ram_data;
+  logic      [RETRY_W-1:0] retries_r;
 
   // ============================================================================
   // Storage
@@ -82,6 +88,24 @@ module inr_egress_pending
   assign o_count = stored_r + COUNT_W'(fetch_r) + COUNT_W'(head_valid_r);
 
   // ============================================================================
+  // Waiting replays and resends
+  // ============================================================================
+
+  // Counted from push to pop, wherever the entry sits in between
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retries_r <= '0;
+    else
+      retries_r <= retries_r + RETRY_W'(i_push && is_retry(
+          i_push_req.kind
+      )) - RETRY_W'(i_pop && is_retry(
+          head_r.kind
+      ));
+  end
+
+  assign o_retries = retries_r;
+  assign o_retries_full = int'(retries_r) >= RETRIES;
+
+  // ============================================================================
   // Assertions
   // ============================================================================
 
@@ -94,6 +118,17 @@ module inr_egress_pending
 
   a_fetch_lands_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> !head_valid_r);
+
+  a_retries_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(retries_r) <= RETRIES);
+
+  a_retries_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && is_retry(
+      i_push_req.kind
+  ) |-> !o_retries_full);
+
+  a_retries_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(retries_r) <= int'(o_count));
 `endif
 
 endmodule

@@ -68,6 +68,10 @@ package inr_egress_pkg;
     return kind == SEND_UP_PARTIAL || kind == SEND_RESEND;
   endfunction
 
+  function automatic logic is_retry(input send_kind_e kind);
+    return kind == SEND_REPLAY || kind == SEND_RESEND;
+  endfunction
+
   // Bytes per payload element on the wire, as a power of two
   function automatic logic [2:0] size_log2(input send_req_t req);
     return is_upward(req.kind) ? 3'd2 : elem_bytes_log2(req.dtype);

@@ -72,6 +72,7 @@ class EgressBench:
         self.partial = [[] for _ in range(m.PORTS)]
         self.issued_count = 0
         self.done_count = 0
+        self.retries_out = 0
         self.drop_pulses = set()
         self.discards = 0
         self.dropped = 0
@@ -354,9 +355,11 @@ class EgressBench:
         self.issued[key] = {
             "request": request, "cycle": self.now,
             "outstanding": self.issued_count - self.done_count,
+            "retries": self.retries_out,
             "recent": sum(1 for cycle in self.done_cycles if cycle >= recent),
         }
         self.issued_count += 1
+        self.retries_out += request.kind in m.RETRY_KINDS
         self.expected[key] = m.data_packet(request, image)
         for offset, beat in plan:
             bank = m.bank_of(request.slot, beat)
@@ -378,12 +381,16 @@ class EgressBench:
             return
         self.dones[key] = done
         request = entry["request"]
+        self.retries_out -= request.kind in m.RETRY_KINDS
         sent = done["sent"]
         if not sent:
             self.dropped += 1
             self.stats["dropped"] += 1
-            if request.kind not in (m.SEND_REPLAY, m.SEND_RESEND):
+            if request.kind not in m.RETRY_KINDS:
                 self.error(f"{m.KIND_NAMES[request.kind]} {key} dropped")
+            if entry["retries"] < m.PENDING_RETRIES:
+                self.error(f"{key} dropped with only {entry['retries']} replays and resends "
+                           f"outstanding")
             # A context whose send has just finished can still wait for the
             # responses of reads that an event overtook, so it counts as busy.
             if entry["outstanding"] + entry["recent"] < m.SEND_CONTEXTS:

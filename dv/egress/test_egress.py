@@ -211,12 +211,12 @@ async def test_result_multicast_late(dut):
 
 
 @cocotb.test()
-async def test_dropped_replays(dut):
-    """Replays and resends with no free context and a waiting send are dropped."""
+async def test_retries_wait(dut):
+    """Replays and resends with no free context wait behind the sends already queued."""
     bench = await start(dut, 7)
     pool = SlotPool(bench)
 
-    # Eight held partials, then two that wait, then retries that must drop
+    # Eight held partials, two that wait, then retries that wait behind them
     for _ in range(8):
         data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=400)
     for _ in range(2):
@@ -225,19 +225,101 @@ async def test_dropped_replays(dut):
                for kind in (m.SEND_REPLAY, m.SEND_RESEND, m.SEND_REPLAY, m.SEND_RESEND)]
     await finish(bench)
     for request in retries:
-        if bench.dones[request.key()]["sent"]:
-            bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} was not dropped")
-
-    # With the pending queue empty, a replay waits instead
-    for _ in range(8):
-        data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=200)
-    waiting = data_send(bench, pool, m.SEND_REPLAY, 300)
-    await finish(bench)
-    if not bench.dones[waiting.key()]["sent"]:
-        bench.error("a replay that found the pending queue empty was dropped")
-    if bench.drop_count != len(retries):
-        bench.error(f"{bench.drop_count} drops counted, expected {len(retries)}")
+        if not bench.dones[request.key()]["sent"]:
+            bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} was dropped")
+    if bench.drop_count:
+        bench.error(f"{bench.drop_count} drops counted, expected none")
     assert not bench.errors, bench.errors[0]
+
+
+class BindMonitor:
+    """Order in which requests take a send context, seen one cycle after the bind."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.keys = []
+        self.running = True
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.bench.dut
+        while self.running:
+            await FallingEdge(dut.i_clk)
+            if int(dut.i_rst_n.value) and int(dut.crc_stage_valid_r.value):
+                request = m.unpack(m.SEND_REQ_FIELDS, int(dut.crc_stage_req_r.value))
+                self.keys.append((request["group"], request["seq"]))
+
+
+async def retry_burst(bench, pool, retries, phase_every):
+    """Holds every context, then offers retries mixed with phase-ending sends.
+
+    Returns the requests of the burst in the order the design received them.
+    """
+    rng = bench.rng
+    hold_start = 1500
+    held = [data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=hold_start)
+            for _ in range(m.SEND_CONTEXTS)]
+    for index in range(retries):
+        if index % phase_every == phase_every - 1:
+            kind = rng.choice((m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST, m.SEND_RESULT_MCAST))
+            data_send(bench, pool, kind, rng.randint(1, 96), start=hold_start, gap=(0, 2))
+        data_send(bench, pool, rng.choice(m.RETRY_KINDS), rng.randint(1, 96))
+    while bench.send_queue or any(bench.pipe):
+        await cycles(bench, 1)
+    keys = list(bench.issued)
+    first = keys.index(held[0].key())
+    release = bench.issued[held[0].key()]["cycle"] + hold_start
+    if bench.now >= release:
+        bench.error(f"burst still arriving at cycle {bench.now}, contexts free from {release}")
+    return [bench.issued[key]["request"] for key in keys[first:]]
+
+
+def queue_rule(arrivals, busy_from):
+    """Sends and drops by the pending-queue rule, when no context is free and nothing
+    leaves the queue from arrival busy_from on."""
+    waiting_retries = 0
+    sent, dropped = [], []
+    for index, request in enumerate(arrivals):
+        if index < busy_from or request.kind not in m.RETRY_KINDS:
+            sent.append(request.key())
+        elif waiting_retries < m.PENDING_RETRIES:
+            waiting_retries += 1
+            sent.append(request.key())
+        else:
+            dropped.append(request.key())
+    return sent, dropped
+
+
+@cocotb.test()
+async def test_retry_queue_limit(dut):
+    """Replays and resends past 64 waiting are dropped, and the rest leave in order."""
+    bench = await start(dut, 18)
+    pool = SlotPool(bench)
+    monitor = BindMonitor(bench)
+    dropped_total = 0
+    for retries, phase_every in ((80, 5), (70, 9)):
+        monitor.keys = []
+        arrivals = await retry_burst(bench, pool, retries, phase_every)
+        sent, dropped = queue_rule(arrivals, m.SEND_CONTEXTS)
+        await bench.drain(40000)
+        dut._log.info(f"{len(arrivals)} sends offered: {len(sent)} sent, {len(dropped)} dropped")
+
+        for key in sent:
+            if key not in bench.dones or not bench.dones[key]["sent"]:
+                bench.error(f"{key} should have waited and been sent")
+        for key in dropped:
+            if key not in bench.dones or bench.dones[key]["sent"]:
+                bench.error(f"{key} should have been dropped")
+        if monitor.keys != sent:
+            mismatch = next((index for index, (got, want) in enumerate(zip(monitor.keys, sent))
+                             if got != want), min(len(monitor.keys), len(sent)))
+            bench.error(f"bind order differs from arrival order at send {mismatch} of "
+                        f"{len(sent)}, {len(monitor.keys)} binds seen")
+        dropped_total += len(dropped)
+        if bench.drop_count != dropped_total:
+            bench.error(f"SEND_DROPPED counted {bench.drop_count}, expected {dropped_total}")
+    monitor.running = False
+    await finish(bench)
 
 
 @cocotb.test()
@@ -453,7 +535,7 @@ async def test_early_events(dut):
 
 @cocotb.test()
 async def test_retransmission(dut):
-    """Retransmit requests to the missing children, resends read back, drops counted."""
+    """Retransmit requests to the missing children, resends read back or wait."""
     bench = await start(dut, 17)
     pool = SlotPool(bench)
     rng = bench.rng
@@ -489,16 +571,16 @@ async def test_retransmission(dut):
         if not bench.dones[request.key()]["sent"]:
             bench.error(f"resend {request.key()} dropped with contexts free")
 
-    # With every context held and a send waiting, resends are dropped and counted
+    # With every context held and a send waiting, resends wait and are sent
     for _ in range(10):
         data_send(bench, pool, m.SEND_UP_PARTIAL, 64, start=400)
-    dropped = [data_send(bench, pool, m.SEND_RESEND, 100) for _ in range(3)]
+    waiting = [data_send(bench, pool, m.SEND_RESEND, 100) for _ in range(3)]
     await finish(bench)
-    for request in dropped:
-        if bench.dones[request.key()]["sent"]:
-            bench.error(f"resend {request.key()} sent with no context free")
-    if bench.drop_count != len(dropped):
-        bench.error(f"SEND_DROPPED counted {bench.drop_count}, expected {len(dropped)}")
+    for request in waiting:
+        if not bench.dones[request.key()]["sent"]:
+            bench.error(f"resend {request.key()} dropped with room in the pending queue")
+    if bench.drop_count:
+        bench.error(f"SEND_DROPPED counted {bench.drop_count}, expected none")
     assert not bench.errors, bench.errors[0]
 
 
