@@ -36,6 +36,8 @@ module inr_egress_pending
   send_req_t               head_r;
   send_req_t               ram_data;
   logic      [RETRY_W-1:0] retries_r;
+  logic                    push_retry;
+  logic                    pop_retry;
 
   // ============================================================================
   // Storage
@@ -92,14 +94,12 @@ module inr_egress_pending
   // ============================================================================
 
   // Counted from push to pop, wherever the entry sits in between
+  assign push_retry = i_push && is_retry(i_push_req.kind);
+  assign pop_retry = i_pop && is_retry(head_r.kind);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) retries_r <= '0;
-    else
-      retries_r <= retries_r + RETRY_W'(i_push && is_retry(
-          i_push_req.kind
-      )) - RETRY_W'(i_pop && is_retry(
-          head_r.kind
-      ));
+    else retries_r <= retries_r + RETRY_W'(push_retry) - RETRY_W'(pop_retry);
   end
 
   assign o_retries = retries_r;
@@ -123,9 +123,7 @@ module inr_egress_pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(retries_r) <= RETRIES);
 
   a_retries_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && is_retry(
-      i_push_req.kind
-  ) |-> !o_retries_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_retry |-> !o_retries_full);
 
   a_retries_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(retries_r) <= int'(o_count));
