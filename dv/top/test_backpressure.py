@@ -81,31 +81,25 @@ async def test_egress_backpressure(dut):
     assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
     assert all(egress_valid(dut)), f"egress TVALID {egress_valid(dut)} with every context taken"
 
-    # A replay and a resend that find no context are dropped
+    # A replay and a resend that find no context wait in the pending-send
+    # queue, which holds far fewer than 64 of them
     replay = await inr.contribute(retained_ports[0], RETAIN_GROUP, 0, retained[0])
     assert replay.outcome.action == "replay", replay.outcome
     resend = await inr.parent_control(Opcode.RETX_REQUEST, NONROOT_GROUP, 0)
     assert resend.outcome.action == "resend", resend.outcome
     await inr.cycles(200)
     assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
-
-    # The model has no send contexts, so the test takes the two dropped sends
-    # off the scoreboard and moves them from the sent counters to SEND_DROPPED
-    dropped = [expected for expected in inr.scoreboard.pending if expected.kind in ("replay", "resend")]
-    assert len(dropped) == 2, [expected.describe() for expected in dropped]
-    for expected in dropped:
-        inr.scoreboard.pending.remove(expected)
-        inr.model.counters[Counter.REPLAYS if expected.kind == "replay" else Counter.RESENDS] -= 1
-        inr.model.counters[Counter.SEND_DROPPED] += 1
+    waiting = [expected for expected in inr.scoreboard.pending if expected.kind in ("replay", "resend")]
+    assert len(waiting) == 2, [expected.describe() for expected in waiting]
     seen_dropped = await inr.read(counter_address(Counter.SEND_DROPPED))
-    assert seen_dropped == len(dropped), f"SEND_DROPPED is {seen_dropped}, expected {len(dropped)}"
+    assert seen_dropped == 0, f"SEND_DROPPED is {seen_dropped}, expected 0"
 
-    # Drain
+    # Drain, which sends the waiting replay and resend as well
     inr.set_backpressure(1.0)
     await inr.wait_idle(timeout=20_000)
     assert not inr.scoreboard.pending, f"{len(inr.scoreboard.pending)} packets still missing after the drain"
 
-    # The senders retry with contexts free
+    # The senders retry again with contexts free
     inr.forget(Opcode.RESULT, RETAIN_GROUP, 0)
     replay = await inr.contribute(retained_ports[0], RETAIN_GROUP, 0, retained[0])
     assert replay.outcome.action == "replay", replay.outcome
