@@ -3,9 +3,9 @@
 # ==============================================================================
 
 from .crc import crc32c, crc32c_bitwise
-from .node import (RETRY_STEPS, TIMER_EARLY, TIMER_LATE, Entry, Expected,
-                   FaultRecord, Group, GroupConfig, NodeModel, Operation,
-                   Outcome, State, retry_bound)
+from .node import (RETRY_STEPS, TIMER_EARLY, TIMER_LATE, WAITING_SENDS, Entry,
+                   Expected, FaultRecord, Group, GroupConfig, NodeModel,
+                   Operation, Outcome, State, retry_bound)
 from .numeric import (DTYPE_NAMES, ELEMENT_BYTES, NUMPY_TYPE, OPERATOR_NAMES,
                       ElementCheck, Reduction, accumulation_type, from_bytes,
                       narrow, to_bytes, widen)

@@ -28,6 +28,9 @@ TIMER_LATE  = 96
 # Retry deadlines per operation, then the abort deadline
 RETRY_STEPS = 3
 
+# Replays and resends that may wait in the pending-send queue
+WAITING_SENDS = 64
+
 
 def retry_bound(timeout: int) -> int:
     """Cycles from a first accepted contribution to its result or abort, at most."""
@@ -109,6 +112,7 @@ class Expected:
     widest: int | None = None
     earliest: int | None = None
     latest: int | None = None
+    dropped: bool = False
 
     def destinations(self) -> frozenset:
         if self.multicast:
@@ -308,6 +312,7 @@ class NodeModel:
         self.window = None
         self.timed = False
         self.egress_allowance = 0
+        self.retry_sends = []
 
     # --------------------------------------------------------------------------
     # Registers
@@ -637,6 +642,8 @@ class NodeModel:
     # --------------------------------------------------------------------------
 
     def _emit(self, expected: Expected):
+        if expected.kind in ("replay", "resend"):
+            self._track_retry_send(expected)
         if self.window is not None:
             expected.earliest = self.window[0]
             expected.latest = self.window[1] + self.egress_allowance
@@ -646,6 +653,17 @@ class NodeModel:
             self.expected.append(expected)
         for listener in self.listeners:
             listener(expected)
+
+    def _track_retry_send(self, expected: Expected):
+        # Wrapped when emitted, because retry steps set on_missing just before
+        self.retry_sends.append(expected)
+        given_up = expected.on_missing
+
+        def missing():
+            expected.dropped = True
+            if given_up is not None:
+                given_up()
+        expected.on_missing = missing
 
     def _fault(self, kind, group=None, seq=None, rank=None):
         self.faults.append(FaultRecord(kind=kind, group=group, seq=seq, rank=rank))
@@ -813,8 +831,28 @@ class NodeModel:
         if entry is not base and base.state == State.IDLE:
             group.deadline = self.now + self.retention
 
+    def _waiting_bound(self) -> int:
+        """Replays and resends that may be waiting for a send context, at most.
+
+        Every one emitted and not yet seen at the egress counts, though some
+        hold a context, because the queue is invisible from the ports. An
+        operation in UPWAIT whose partial has left may have a timer resend in
+        the queue up to one slot visit before the model emits it, so each counts
+        once as well.
+        """
+        def unresolved(expected):
+            return (expected.packet is None and not expected.dropped
+                    and not any(other.packet is not None for other in expected.alternatives))
+        self.retry_sends = [expected for expected in self.retry_sends if unresolved(expected)]
+        timer_resends = sum(1 for group in self.live_groups() for entry in group.entries
+                            if entry.state == State.UPWAIT and entry.data_complete
+                            and entry.step <= RETRY_STEPS and entry.retries_low < self.retries)
+        return len(self.retry_sends) + timer_resends
+
     def _droppable(self, expected: Expected, counter: Counter) -> Expected:
-        """A replay or resend may find no send context, and is then counted instead."""
+        """A replay or resend waits while fewer than WAITING_SENDS wait, and may be dropped beyond that."""
+        if self._waiting_bound() < WAITING_SENDS:
+            return expected
         expected.optional = True
 
         def missing():

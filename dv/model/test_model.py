@@ -15,7 +15,7 @@ from model import (BEAT_BYTES, TIMER_EARLY, TIMER_LATE, Beat, CommandStatus,
                    Frame, GroupConfig, GroupState, Header, NackReason,
                    NodeModel, Opcode, Operator, Reduction, State, build_frame,
                    contiguous_keep, crc32c, crc32c_bitwise, narrow,
-                   retry_bound, to_bytes)
+                   retry_bound, to_bytes, WAITING_SENDS)
 from model.numeric import (CANONICAL_NAN, LARGEST_FINITE, NUMPY_TYPE,
                            round_to_precision)
 
@@ -746,11 +746,9 @@ def test_shared_budget_and_resend():
     resend = model.expected[-1]
     assert resend.kind == "resend" and resend.latest == 100 + 2 * 1024 + TIMER_LATE
 
-    # A resend that found no send context counts as dropped
-    resend.on_missing()
-    assert model.counters[Counter.SEND_DROPPED] == 1
-    model.counters[Counter.SEND_DROPPED] = 0
-    model.counters[Counter.RESENDS] += 1
+    # With no other replay or resend waiting, the resend must be sent
+    assert not resend.optional
+    resend.packet = seen(resend, 100 + 2 * 1024)
     model.advance(100 + 3 * 1024 + TIMER_LATE)
     assert model.expected[-1].kind == "resend"
     model.advance(100 + 4 * 1024 + TIMER_LATE)
@@ -844,3 +842,74 @@ def test_resend_seen_after_the_result_carries_the_partial():
     assert model.observe(resend)
     assert model.expected[-1].kind == "resend"
     assert not model.expected[-1].check(resend)
+
+
+# ------------------------------------------------------------------------------
+# Replays and resends waiting for a send context
+# ------------------------------------------------------------------------------
+
+
+def retained_root(children=(1, 2)):
+    model = NodeModel()
+    model.create(30, root_group(children=sum(1 << port for port in children)))
+    for port in children:
+        model.receive(contribution(30, 0, port, np.ones(4, np.float32)))
+    multicast = model.expected[-1]
+    multicast.on_sent(False)
+    multicast.packet = egress_packet(multicast)
+    return model
+
+
+def test_replays_wait_below_the_limit():
+    model = retained_root()
+    for _ in range(WAITING_SENDS):
+        assert model.receive(contribution(30, 0, 1, np.ones(4, np.float32))).action == "replay"
+    replays = [expected for expected in model.expected if expected.kind == "replay"]
+    assert len(replays) == WAITING_SENDS and not any(replay.optional for replay in replays)
+
+    # Past the limit a replay may be dropped, and is then counted as such
+    model.receive(contribution(30, 0, 2, np.ones(4, np.float32)))
+    extra = model.expected[-1]
+    assert extra.optional
+    assert model.counters[Counter.REPLAYS] == WAITING_SENDS + 1
+    extra.on_missing()
+    assert model.counters[Counter.REPLAYS] == WAITING_SENDS
+    assert model.counters[Counter.SEND_DROPPED] == 1
+
+
+def test_replay_seen_or_dropped_makes_room():
+    model = retained_root()
+    for _ in range(WAITING_SENDS + 1):
+        model.receive(contribution(30, 0, 1, np.ones(4, np.float32)))
+    first, extra = model.expected[1], model.expected[-1]
+    assert extra.optional
+    first.packet = seen(first, 500)
+    model.receive(contribution(30, 0, 2, np.ones(4, np.float32)))
+    second = model.expected[-1]
+    assert second.optional
+    extra.on_missing()
+    second.on_missing()
+    model.receive(contribution(30, 0, 2, np.ones(4, np.float32)))
+    assert not model.expected[-1].optional
+    assert model.counters[Counter.SEND_DROPPED] == 2
+
+
+def test_timer_resend_counts_as_waiting():
+    model = timed_leaf()
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=100)
+    model.receive(contribution(8, 0, 2, x), now=200)
+    partial = model.expected[-1]
+    model.now = 300
+    partial.packet = seen(partial, 280)
+    partial.on_sent(False)
+
+    # The entry in UPWAIT may have a timer resend queued that the model has not emitted
+    model.create(31, root_group(children=0b1))
+    model.receive(contribution(31, 0, 0, x), now=400)
+    model.expected[-1].on_sent(False)
+    for _ in range(WAITING_SENDS - 1):
+        model.receive(contribution(31, 0, 0, x), now=500)
+    assert not any(expected.optional for expected in model.expected)
+    model.receive(contribution(31, 0, 0, x), now=500)
+    assert model.expected[-1].optional
