@@ -6,7 +6,8 @@ import cocotb
 
 from env import SLICES, Inr, mask_of, slice_of
 from env.data import exact_values
-from model import Counter, DType, Opcode, counter_address
+from model import WAITING_SENDS, Counter, DType, Opcode, counter_address
+from model.node import EVENT_SLACK
 
 SEND_CONTEXTS  = 8
 STALL_GROUPS   = [10, 11, 12, 13, 14, 15]
@@ -14,6 +15,14 @@ RETAIN_GROUP   = 16
 NONROOT_GROUP  = 20
 PARENT_PORT    = 63
 COUNTS         = [24, 200, 1, 1024]
+RETRY_SENDS    = 80
+
+# Resend positions among the retry sends. The first two arrive with fewer than
+# WAITING_SENDS waiting. The last two arrive past WAITING_SENDS + SEND_CONTEXTS,
+# so they are dropped however the earlier ones were split between contexts
+# and the queue.
+RESENDS_KEPT   = (10, 40)
+RESENDS_LOST   = (75, 78)
 
 
 def root_children(index: int) -> list:
@@ -23,6 +32,14 @@ def root_children(index: int) -> list:
 
 def egress_valid(dut) -> list:
     return [int(getattr(dut, f"o_tx{index}_tvalid").value) for index in range(SLICES)]
+
+
+async def egress_quiet(inr, cycles: int = 500):
+    """Wait until no packet has left for the given number of cycles."""
+    count = -1
+    while count != len(inr.scoreboard.history):
+        count = len(inr.scoreboard.history)
+        await inr.cycles(cycles)
 
 
 async def complete(inr, gid: int, seq: int, ports, count: int):
@@ -81,28 +98,48 @@ async def test_egress_backpressure(dut):
     assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
     assert all(egress_valid(dut)), f"egress TVALID {egress_valid(dut)} with every context taken"
 
-    # A replay and a resend that find no context are dropped
-    replay = await inr.contribute(retained_ports[0], RETAIN_GROUP, 0, retained[0])
-    assert replay.outcome.action == "replay", replay.outcome
-    resend = await inr.parent_control(Opcode.RETX_REQUEST, NONROOT_GROUP, 0)
-    assert resend.outcome.action == "resend", resend.outcome
+    # Replays and resends past the waiting limit, spaced so that the event
+    # pipeline takes them in this order
+    before = await inr.read(counter_address(Counter.SEND_DROPPED))
+    for index in range(RETRY_SENDS):
+        if index in RESENDS_KEPT + RESENDS_LOST:
+            kind = "resend"
+            transfer = await inr.parent_control(Opcode.RETX_REQUEST, NONROOT_GROUP, 0)
+        else:
+            kind = "replay"
+            transfer = await inr.contribute(retained_ports[index % 2], RETAIN_GROUP, 0, retained[index % 2])
+        assert transfer.outcome.action == kind, f"retry send {index}: {transfer.outcome}"
+        await inr.cycles(EVENT_SLACK)
     await inr.cycles(200)
     assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
 
-    # The model has no send contexts, so the test takes the two dropped sends
-    # off the scoreboard and moves them from the sent counters to SEND_DROPPED
-    dropped = [expected for expected in inr.scoreboard.pending if expected.kind in ("replay", "resend")]
-    assert len(dropped) == 2, [expected.describe() for expected in dropped]
-    for expected in dropped:
-        inr.scoreboard.pending.remove(expected)
-        inr.model.counters[Counter.REPLAYS if expected.kind == "replay" else Counter.RESENDS] -= 1
-        inr.model.counters[Counter.SEND_DROPPED] += 1
-    seen_dropped = await inr.read(counter_address(Counter.SEND_DROPPED))
-    assert seen_dropped == len(dropped), f"SEND_DROPPED is {seen_dropped}, expected {len(dropped)}"
+    # Drops are counted as the requests arrive
+    dropped = await inr.read(counter_address(Counter.SEND_DROPPED)) - before
+    waiting = [expected for expected in inr.scoreboard.pending if expected.kind in ("replay", "resend")]
+    assert len(waiting) == RETRY_SENDS, f"model expects {len(waiting)} retry sends"
+    droppable = sum(expected.optional for expected in waiting)
+    inr.log.info("%d of %d retry sends dropped, model allows %d", dropped, RETRY_SENDS, droppable)
+    assert RETRY_SENDS - WAITING_SENDS - SEND_CONTEXTS <= dropped <= droppable, \
+        f"SEND_DROPPED rose by {dropped} for {RETRY_SENDS} retry sends"
 
     # Drain
     inr.set_backpressure(1.0)
     await inr.wait_idle(timeout=20_000)
+    await egress_quiet(inr)
+    sent = [packet for packet in inr.scoreboard.history[seen:]
+            if (packet.header.opcode, packet.header.group) in ((Opcode.RESULT, RETAIN_GROUP),
+                                                               (Opcode.CONTRIBUTION, NONROOT_GROUP))]
+    assert len(sent) == RETRY_SENDS - dropped, \
+        f"{len(sent)} of {RETRY_SENDS} retry sends left the egress, SEND_DROPPED rose by {dropped}"
+    resends = [packet for packet in sent if packet.header.group == NONROOT_GROUP]
+    assert len(resends) == len(RESENDS_KEPT), f"{len(resends)} resends sent"
+
+    # The model moves each missing one from its counter to SEND_DROPPED
+    missing = [expected for expected in inr.scoreboard.pending if expected.kind in ("replay", "resend")]
+    for expected in missing:
+        assert expected.optional, f"{expected.describe()} missing with fewer than {WAITING_SENDS} waiting"
+        inr.scoreboard.pending.remove(expected)
+        expected.on_missing()
     assert not inr.scoreboard.pending, f"{len(inr.scoreboard.pending)} packets still missing after the drain"
 
     # The senders retry with contexts free

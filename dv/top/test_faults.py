@@ -8,14 +8,19 @@ import numpy as np
 from env import SLVERR, Inr, mask_of, slice_of
 from env.data import exact_values
 from env.memory import data_bit, flip_top
-from model import (BEAT_BYTES, COUNTERS, SLOT_VISIT_PERIOD, Beat, Counter,
-                   Direction, DType, FaultKind, Frame, Header, NackReason,
-                   Opcode, Reg, build_frame, contiguous_keep)
+from model import (BEAT_BYTES, COUNTERS, SLOT_VISIT_PERIOD, WAITING_SENDS,
+                   Beat, Counter, Direction, DType, FaultKind, Frame, Header,
+                   NackReason, Opcode, Reg, build_frame, contiguous_keep,
+                   counter_address)
 from model.packet import FAULT_QUEUE_DEPTH
 from test_ecc import DOUBLE_DATA, MERGE_CYCLES, opening_slot
 
 OVERFLOW_EXTRA  = 6
 DROP_BURST      = 40
+REPLAY_BURST    = 80
+
+# Two per egress port
+SEND_CONTEXTS   = 8
 
 # Cycles from a first beat to its event, and from an event to its packet
 EVENT_SLACK = 64
@@ -222,20 +227,40 @@ async def dropped_sends(inr: Inr):
     inr.log.info("%d of %d window NACKs dropped", dropped, DROP_BURST)
     assert 0 < dropped < DROP_BURST, f"{dropped} of {DROP_BURST} NACKs dropped with the egress stalled"
 
-    # Replays beyond the send contexts
+    # Replays past the waiting limit
     for port in (2, 18):
         await inr.contribute(port=port, gid=800, seq=3, data=data)
     await inr.wait_multicast(800, 3)
     await inr.cycles(64)
 
-    async def replays():
-        for _ in range(DROP_BURST):
-            transfer = await inr.contribute(port=18, gid=800, seq=3, data=data)
-            assert transfer.outcome.action == "replay"
-    await blocked_egress(inr, replays)
-    dropped = drop_pending(inr, Opcode.RESULT, 800, Counter.REPLAYS, Counter.SEND_DROPPED)
-    inr.log.info("%d of %d replays dropped", dropped, DROP_BURST)
-    assert 0 < dropped < DROP_BURST, f"{dropped} of {DROP_BURST} replays dropped with the egress stalled"
+    # Past WAITING_SENDS + SEND_CONTEXTS a replay is dropped however the
+    # earlier ones were split between contexts and the queue
+    before = await inr.read(counter_address(Counter.SEND_DROPPED))
+    inr.set_backpressure(0.0)
+    for _ in range(REPLAY_BURST):
+        transfer = await inr.contribute(port=18, gid=800, seq=3, data=data)
+        assert transfer.outcome.action == "replay"
+    await inr.cycles(200)
+    dropped = await inr.read(counter_address(Counter.SEND_DROPPED)) - before
+    inr.log.info("%d of %d replays dropped", dropped, REPLAY_BURST)
+    assert REPLAY_BURST - WAITING_SENDS - SEND_CONTEXTS <= dropped <= REPLAY_BURST - WAITING_SENDS, \
+        f"SEND_DROPPED rose by {dropped} for {REPLAY_BURST} replays with the egress stalled"
+
+    # Drain
+    inr.set_backpressure(1.0)
+    await inr.wait_idle(timeout=20_000)
+    await inr.cycles(1_000)
+    drained = await inr.read(counter_address(Counter.SEND_DROPPED)) - before
+    assert drained == dropped, f"SEND_DROPPED rose by {drained - dropped} during the drain"
+
+    # The model moves each missing replay from REPLAYS to SEND_DROPPED
+    missing = [expected for expected in inr.scoreboard.pending
+               if expected.kind == "replay" and expected.header.group == 800 and expected.header.seq == 3]
+    assert len(missing) == dropped, f"{len(missing)} replays missing after the drain, {dropped} dropped"
+    for expected in missing:
+        assert expected.optional, f"{expected.describe()} missing with fewer than {WAITING_SENDS} waiting"
+        inr.scoreboard.pending.remove(expected)
+        expected.on_missing()
 
 
 async def queue_overflow(inr: Inr):
