@@ -621,7 +621,7 @@ Accumulator words           4      4,096 x 1,172   128x64      32 x 19
 Beat buffer                 4      24 x 1,024      32x46       1 x 23
 Payload queue               8      16 x 1,024      32x46       1 x 23
 Group context table         1      1,024 x 242     128x64      8 x 4
-Slot track table            1      512 x 125       128x64      4 x 2
+Slot track table            1      512 x 126       128x64      4 x 2
 Free list ring              1      512 x 13        128x64      4 x 1
 Slot return table           1      512 x 77        128x64      4 x 2
 Owner table                 1      512 x 26        128x64      4 x 1

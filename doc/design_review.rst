@@ -154,10 +154,12 @@ bench and test, or the run, that covers the finding, in the form
      - Egress backpressure that holds every send context stops every group on
        every ingress behind the shared event pipeline.
      - High
-     - The pending-send queue in the egress (one entry per slot) takes the
-       send, and the payload is released. A replay or resend that finds no
-       context is dropped and counted.
-     - ``egress::test_context_exhaustion``. No top-level test holds every context yet
+     - The pending-send queue in the egress (one entry per slot and 64 for
+       replays and resends) takes the send, and the payload is released. A
+       replay or resend that finds no context and 64 others waiting is
+       dropped and counted.
+     - ``egress::test_context_exhaustion``, ``egress::test_retry_queue_limit``,
+       ``top::test_replay_burst_busy_ports``, ``top::test_replay_waiting_limit``
    * - 17
      - An upward partial or a multicast finishes after its operation was
        aborted or released, and its send-done acts on an entry that has moved

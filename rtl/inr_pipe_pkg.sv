@@ -12,7 +12,8 @@ package inr_pipe_pkg;
 
   localparam int INGRESS_W = $clog2(PORTS);
   localparam int QUOTA_W = SLOT_W + 1;
-  localparam int SENDS_W = 6;
+  // Up to 64 waiting retries, 8 contexts and one phase send per slot
+  localparam int SENDS_W = 7;
   localparam int EMIT_W = 2;
   localparam int CTRL_COUNT_W = $clog2(CTRL_QUEUE_DEPTH) + 1;
   localparam int RETRY_W = $clog2(RETRY_DEADLINES + 1);
