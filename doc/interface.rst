@@ -232,7 +232,9 @@ A retransmit request is one multicast packet. Its replication bitmap is the
 children mask with the bits of the children whose contributions have arrived
 cleared, so every missing child gets one copy and no other child gets one.
 An upward resend reads the partial back from the slot and is sent as the
-upward partial was.
+upward partial was. The parent's RESULT can be stored while a resend waits for
+a send context or is being read back. A beat read back after its store holds
+the result, not the partial, so such a resend ends with the discard flag.
 
 TUSER is constant for a packet except for the discard flag. Its fields are
 listed in the following table.
@@ -243,8 +245,9 @@ Bits     Field             Meaning
 63:0     destination       Replication bitmap when bit 64 is set, otherwise the destination
                            switch port in bits 5:0 with bits 63:6 zero
 64       multicast         Set for a multicast
-65       discard           Valid on TLAST. Set when the packet carried a poisoned beat, so
-                           the traffic manager drops it
+65       discard           Valid on TLAST. Set when the packet carried a poisoned beat, or
+                           an upward resend read back a beat of the stored RESULT, so the
+                           traffic manager drops it
 =======  ================  ==================================================================
 
 Groups and Operations
@@ -640,6 +643,9 @@ in one cycle                                           order (round robin). Each
                                                        the one before it
 A timer event and a packet for one operation           Handled in event pipeline order. A timer event
                                                        that finds its operation changed is ignored
+An upward resend and the parent's RESULT for its       The resend carries the partial, or ends with
+operation                                              the discard flag if it read back a beat of the
+                                                       stored RESULT. Order free. Neither aborts
 A command and traffic for one group                    Handled in event pipeline order. A packet whose
                                                        first beat is accepted after GRP_STATUS shows
                                                        the command done sees its effect. One accepted
