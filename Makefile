@@ -59,9 +59,9 @@ elab:
 # ------------------------------------------------------------------------------
 
 test:
-	$(if $(BENCH)$(TESTCASE),,$(PYTHON) -m pytest -q -p no:cacheprovider dv/model)
 	$(PYTHON) dv/run.py $(BENCH) \
 	  --jobs $(JOBS) \
+	  $(if $(BENCH)$(TESTCASE),,--model dv/model) \
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
 	  $(if $(SEED),--seed $(SEED)) \
 	  --build $(BUILD)/sim

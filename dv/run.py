@@ -12,10 +12,12 @@ control file among the extra sources opens the signals that the tests reach).
 
 import argparse
 import copy
+import hashlib
 import heapq
 import importlib.util
 import os
 import re
+import subprocess
 import sys
 import threading
 import time
@@ -23,7 +25,6 @@ import traceback
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-import cocotb_tools.runner
 from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -45,6 +46,7 @@ VERILATOR_ARGS = [
 
 # Scheduling order: long work first, so the top-level tests start early
 BUILD_PRIORITY = {"top": 0}
+MODEL_PRIORITY = 2
 SHARD_PRIORITY = 10
 UNIT_PRIORITY  = 20
 
@@ -147,6 +149,54 @@ def test_limits(name, modules):
 # ==============================================================================
 
 
+def relative_to_root(argument):
+    path = Path(argument)
+    if path.is_absolute() and path.is_relative_to(ROOT) and path.exists():
+        return os.path.relpath(path, ROOT)
+    return argument
+
+
+def make_settings(build_dir):
+    """The generated makefiles without the folder of the cocotb main, which
+    moves with the depth of the build folder."""
+    text = ""
+    for name in ("Vtop.mk", "Vtop_classes.mk"):
+        path = build_dir / name
+        if path.exists():
+            text += re.sub(r"^VM_USER_DIR = \\\n(?:.*\\\n)*", "", path.read_text(), flags=re.M)
+    return text
+
+
+def generated_files(build_dir):
+    """Digest and time of each file that Verilator wrote into a build."""
+    files = {}
+    for path in build_dir.glob("Vtop*"):
+        if path.suffix in (".cpp", ".h", ".mk"):
+            files[path.name] = (hashlib.sha1(path.read_bytes()).digest(), path.stat().st_mtime_ns)
+    return {"files": files, "settings": make_settings(build_dir)}
+
+
+def keep_unchanged(build_dir, previous):
+    """Give every file that Verilator rewrote unchanged its earlier time.
+
+    Make then keeps the objects of those files and compiles only the rest.
+    Nothing is kept when the makefiles differ in more than the folder of the
+    cocotb main, since make does not track compiler options. Returns the
+    kept and total counts of C++ files.
+    """
+    current = generated_files(build_dir)
+    sources = [name for name in current["files"] if not name.endswith(".mk")]
+    if not previous["files"] or current["settings"] != previous["settings"]:
+        return 0, len(sources)
+    kept = 0
+    for name, (digest, _) in current["files"].items():
+        old = previous["files"].get(name)
+        if old and (old[0] == digest or name.endswith(".mk")):
+            os.utime(build_dir / name, ns=(old[1], old[1]))
+            kept += not name.endswith(".mk")
+    return kept, len(sources)
+
+
 class BenchVerilator(Verilator):
     """Verilator runner with the bench's Python paths and build options.
 
@@ -155,11 +205,14 @@ class BenchVerilator(Verilator):
     reach in a control file of its own.
     """
 
-    def __init__(self, public: bool, python_paths: list, rebuild: bool = True):
+    def __init__(self, public: bool, python_paths: list, makeflags: str, rebuild: bool = True):
         super().__init__()
         self.public = public
         self.python_paths = python_paths
+        self.makeflags = makeflags
         self.rebuild = rebuild
+        self.previous = None
+        self.kept = (0, 0)
 
     def _up_to_date(self) -> bool:
         binary = Path(self.build_dir) / self.hdl_toplevel
@@ -174,7 +227,32 @@ class BenchVerilator(Verilator):
         commands = super()._build_command()
         if not self.public:
             commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+
+        # Sources are named from the tree's root, so that a copy of the tree
+        # generates the same C++ for every module it leaves unchanged
+        commands[0] = [relative_to_root(argument) for argument in commands[0]]
+        self.cwd = ROOT
+        self.previous = generated_files(Path(self.build_dir))
+
+        # The make takes its parallel jobs from the shared jobserver, which
+        # a -j of its own would override
+        make = commands[1]
+        index = make.index("-j")
+        commands[1] = make[:index] + make[index + 2:]
         return commands
+
+    def _set_env_build(self):
+        super()._set_env_build()
+        self.env["MAKEFLAGS"] = self.makeflags
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        if self.previous is None or len(cmds) != 2:
+            super()._execute_cmds(cmds, cwd, stdout)
+            return
+        super()._execute_cmds(cmds[:1], cwd, stdout)
+        self.kept = keep_unchanged(Path(self.build_dir), self.previous)
+        self.previous = None
+        super()._execute_cmds(cmds[1:], cwd, stdout)
 
     # The runner sets PYTHONPATH from its own sys.path, which the benches
     # running in parallel threads cannot share
@@ -189,14 +267,28 @@ class BenchVerilator(Verilator):
 
 
 class Scheduler:
-    """A fixed number of workers taking the most urgent task first."""
+    """A fixed number of job tokens, handed to the most urgent task first.
 
-    def __init__(self, jobs: int):
+    The tokens sit in a named pipe that every C++ build joins as its make
+    jobserver, so compilers and simulators together never exceed the jobs.
+    """
+
+    def __init__(self, jobs: int, folder: Path):
         self.jobs = jobs
         self.heap = []
         self.count = 0
         self.pending = 0
         self.condition = threading.Condition()
+
+        folder.mkdir(parents=True, exist_ok=True)
+        self.fifo = (folder / f"jobserver.{os.getpid()}").resolve()
+        self.fifo.unlink(missing_ok=True)
+        os.mkfifo(self.fifo)
+        self.tokens = os.open(self.fifo, os.O_RDWR)
+        os.write(self.tokens, b"+" * jobs)
+
+    def makeflags(self):
+        return f" -j{self.jobs} --jobserver-auth=fifo:{self.fifo}"
 
     def submit(self, priority, function, *arguments):
         with self.condition:
@@ -212,12 +304,20 @@ class Scheduler:
                     self.condition.wait()
                 if not self.pending:
                     return
+
+            # A token first, then the most urgent task at that moment
+            token = os.read(self.tokens, 1)
+            with self.condition:
+                if not self.heap:
+                    os.write(self.tokens, token)
+                    continue
                 _, _, function, arguments = heapq.heappop(self.heap)
             try:
                 function(*arguments)
             except Exception:
                 traceback.print_exc()
             finally:
+                os.write(self.tokens, token)
                 with self.condition:
                     self.pending -= 1
                     self.condition.notify_all()
@@ -228,6 +328,8 @@ class Scheduler:
             worker.start()
         for worker in workers:
             worker.join()
+        os.close(self.tokens)
+        self.fifo.unlink(missing_ok=True)
 
 
 # ==============================================================================
@@ -278,7 +380,7 @@ class BenchRun:
         unique = list(dict.fromkeys(sources))
 
         runner = BenchVerilator(getattr(self.bench, "PUBLIC", True), [str(DV), str(DV / self.name)],
-                                self.rebuild)
+                                scheduler.makeflags(), self.rebuild)
         self.build_dir.mkdir(parents=True, exist_ok=True)
         try:
             runner.build(
@@ -293,7 +395,8 @@ class BenchRun:
         except Exception as error:
             self.build_error = str(error)
         self.build_seconds = time.monotonic() - self.start
-        self.log(f"{self.name}: build {self.build_seconds:.0f} s"
+        kept = f", {runner.kept[0]} of {runner.kept[1]} files unchanged" if runner.kept[0] else ""
+        self.log(f"{self.name}: build {self.build_seconds:.0f} s{kept}"
                  + (f", failed: {self.build_error}" if self.build_error else ""))
         if self.build_error:
             self.finish()
@@ -365,6 +468,43 @@ class BenchRun:
 
 
 # ==============================================================================
+# Reference model tests
+# ==============================================================================
+
+
+class ModelRun:
+    """The pytest suite of the reference model, run as one job of the pool."""
+
+    def __init__(self, folder, build_root, log):
+        self.folder = folder
+        self.results = (build_root / "model" / "results.xml").resolve()
+        self.log = log
+        self.passed, self.failed = [], []
+        self.seconds = 0.0
+
+    def run(self):
+        self.results.parent.mkdir(parents=True, exist_ok=True)
+        self.results.unlink(missing_ok=True)
+        start = time.monotonic()
+        process = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+             f"--junitxml={self.results}", str(self.folder)],
+            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        self.seconds = time.monotonic() - start
+        cases = read_results(self.results) if self.results.exists() else []
+        self.passed = [test for test, passed, _ in cases if passed]
+        self.failed = [test for test, passed, _ in cases if not passed]
+
+        # A crash or an empty collection writes no failing case of its own
+        if process.returncode != 0 and not self.failed:
+            self.failed.append(f"(pytest exit {process.returncode})")
+        closing = process.stdout.strip().splitlines()[-1:] or ["no output"]
+        self.log(f"model: {closing[0]}")
+        if self.failed:
+            self.log(process.stdout)
+
+
+# ==============================================================================
 # Main
 # ==============================================================================
 
@@ -379,6 +519,8 @@ def main():
                         help="keep a build that is newer than its sources")
     parser.add_argument("--jobs", type=int, default=default_jobs(),
                         help="builds and simulators at once (JOBS, else the core count)")
+    parser.add_argument("--model", default=None,
+                        help="folder of the reference model's pytest suite, run alongside the benches")
     args = parser.parse_args()
 
     if args.benches:
@@ -391,9 +533,6 @@ def main():
         print("no bench found")
         return 1
 
-    # The C++ compile of each build takes at most the job count
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
-
     print_lock = threading.Lock()
 
     def log(text):
@@ -402,12 +541,15 @@ def main():
 
     listed = known_issues()
     started = time.monotonic()
-    scheduler = Scheduler(args.jobs)
+    scheduler = Scheduler(args.jobs, Path(args.build))
     runs = [BenchRun(name, args.testcase, args.seed, Path(args.build), listed, args.jobs, log,
                      rebuild=not args.no_rebuild)
             for name in names]
     for run in runs:
         scheduler.submit(BUILD_PRIORITY.get(run.name, 1), run.build, scheduler)
+    model = ModelRun(ROOT / args.model, Path(args.build), log) if args.model else None
+    if model:
+        scheduler.submit(MODEL_PRIORITY, model.run)
     scheduler.run()
 
     # Summary per bench, with the wall time of each test
@@ -425,6 +567,12 @@ def main():
               f"{len(run.passed)} passed, {len(run.failed)} failed, {len(run.known)} known issues")
         total_passed += len(run.passed)
         total_failed += len(run.failed)
+    if model:
+        for test in model.failed:
+            print(f"FAILED model::{test}")
+        print(f"{'model':10} {'':8} {model.seconds:8.0f}  "
+              f"{len(model.passed)} passed, {len(model.failed)} failed")
+        total_failed += max(len(model.failed), 0 if model.passed else 1)
     print(f"\n{'test':50} {'wall s':>8}")
     for run in runs:
         for test, seconds in sorted(run.test_times.items(), key=lambda item: -item[1]):
