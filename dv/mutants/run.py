@@ -14,7 +14,6 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -86,10 +85,17 @@ def call(command, folder, timeout, environment=None):
 # ==============================================================================
 
 
-def run_tests(root, bench, names, build, seed, timeout, reuse=False):
+def toplevel(root, bench):
+    bench_text = (root / "dv" / bench / "bench.py").read_text()
+    return re.search(r"TOPLEVEL\s*=\s*\"(\w+)\"", bench_text).group(1)
+
+
+def run_tests(root, bench, names, build, seed, timeout, reuse=False, seed_from=None):
     """Build one bench of the tree at root, run the named tests, name each outcome.
 
     With reuse, a build in the folder that is newer than its sources is kept.
+    With seed_from, the build starts from a copy of that bench build, so that
+    only the C++ files that the tree changes are compiled again.
     """
     command = [sys.executable, str(root / "dv" / "run.py"), bench, "--testcase", ",".join(names),
                "--seed", str(seed), "--build", str(build), "--jobs", "1"]
@@ -97,6 +103,12 @@ def run_tests(root, bench, names, build, seed, timeout, reuse=False):
         command.append("--no-rebuild")
     else:
         shutil.rmtree(build, ignore_errors=True)
+    if seed_from and seed_from.exists():
+        shutil.copytree(seed_from, build / bench, ignore=shutil.ignore_patterns("run*", "build.log"))
+
+        # Without the old simulator a failed build leaves none behind, and
+        # counts as a build error rather than a kill
+        (build / bench / toplevel(root, bench)).unlink(missing_ok=True)
     build.mkdir(parents=True, exist_ok=True)
     start = time.time()
     _, output = call(command, root, timeout)
@@ -116,9 +128,7 @@ def run_tests(root, bench, names, build, seed, timeout, reuse=False):
                 bad = any(case.find(tag) is not None for tag in ("failure", "error"))
                 outcomes[case.get("name")] = "failed" if bad else "passed"
                 seconds[case.get("name")] = float(case.get("time") or 0.0)
-    bench_text = (root / "dv" / bench / "bench.py").read_text()
-    toplevel = re.search(r"TOPLEVEL\s*=\s*\"(\w+)\"", bench_text).group(1)
-    built = (build / bench / toplevel).exists()
+    built = (build / bench / toplevel(root, bench)).exists()
     for name in names:
         outcomes.setdefault(name, "failed" if built else "build error")
     return outcomes, seconds
@@ -167,7 +177,7 @@ def apply(row, copy):
     return number + 1
 
 
-def run_mutant(row, tree, seed, limit):
+def run_mutant(row, tree, seed, limit, prebuilt):
     start = time.monotonic()
     copy = BUILD / row["id"]
     copy_tree(tree, copy)
@@ -178,7 +188,7 @@ def run_mutant(row, tree, seed, limit):
     if row["status"].startswith("equivalent"):
         return prove(row, tree, copy, limit), line, time.monotonic() - start
     bench, name = row["test"].split("::")
-    outcomes, _ = run_tests(copy, bench, [name], copy / "build", seed, limit)
+    outcomes, _ = run_tests(copy, bench, [name], copy / "build", seed, limit, seed_from=prebuilt)
     outcome = {"failed": "killed", "passed": "survived"}.get(outcomes[name], outcomes[name])
     return outcome, line, time.monotonic() - start
 
@@ -247,48 +257,67 @@ def main():
     copy_tree(ROOT, tree)
 
     # Each named test must pass on the unchanged tree before a failure counts
-    # as a kill. The tests of one bench share a build.
+    # as a kill. The tests of one bench share a build, which also seeds the
+    # build of each of its mutants.
     tests = sorted({row["test"] for row in rows if not row["status"].startswith("equivalent")})
     benches = {}
     for test in tests:
         bench, name = test.split("::")
         benches.setdefault(bench, []).append(name)
-    base, base_seconds = {}, {}
+    base, base_seconds, results = {}, {}, {}
+    base_end = [started]
+
+    runner = bench_runner()
+    listed = runner.known_issues()
+    scheduler = runner.Scheduler(args.jobs, BUILD)
+
+    # Units whose named test fails on the unchanged tree are left out, and
+    # that counts as a failure unless the README lists the test
+    def work(row):
+        test = row["test"]
+        if not row["status"].startswith("equivalent") and base.get(test) != "passed":
+            bench, name = test.split("::")
+            note = "known issue" if (bench, name) in listed else "no baseline"
+            results[row["id"]] = f"{note} ({base.get(test)})", None, 0.0
+            return
+
+        # A kept baseline build took no time, so the mutant's own build is
+        # allowed the baseline limit on top
+        allowance = args.timeout if args.reuse_build else 0
+        limit = int(TIME_FACTOR * base_seconds.get(test, args.timeout) + TIME_MARGIN + allowance)
+        bench = test.split("::")[0]
+        results[row["id"]] = run_mutant(row, tree, args.seed, limit, base_build(bench) / bench)
+
+    def base_build(bench):
+        return Path(args.reuse_build).resolve() if args.reuse_build else BUILD / "base" / bench
 
     def baseline(bench):
         start = time.monotonic()
-        if args.reuse_build:
-            outcomes, _ = run_tests(tree, bench, benches[bench], Path(args.reuse_build).resolve(),
-                                    args.seed, args.timeout, reuse=True)
-        else:
-            outcomes, _ = run_tests(tree, bench, benches[bench], BUILD / "base" / bench,
-                                    args.seed, args.timeout)
-        return bench, outcomes, time.monotonic() - start
+        outcomes, _ = run_tests(tree, bench, benches[bench], base_build(bench), args.seed,
+                                args.timeout, reuse=bool(args.reuse_build))
+        seconds = time.monotonic() - start
+        for name, outcome in outcomes.items():
+            base[f"{bench}::{name}"] = outcome
+            base_seconds[f"{bench}::{name}"] = seconds
+        base_end[0] = max(base_end[0], time.monotonic())
 
-    with ThreadPoolExecutor(args.jobs) as pool:
-        for bench, outcomes, seconds in pool.map(baseline, benches):
-            for name, outcome in outcomes.items():
-                base[f"{bench}::{name}"] = outcome
-                base_seconds[f"{bench}::{name}"] = seconds
-        base_time = time.monotonic() - started
+        # The bench's mutants follow at once, the slowest test first
+        for row in rows:
+            if row["test"].split("::")[0] == bench and not row["status"].startswith("equivalent"):
+                scheduler.submit((1, -seconds), work, row)
 
-        # Units whose named test fails on the unchanged tree are left out, and
-        # that counts as a failure unless the README lists the test
-        listed = bench_runner().known_issues()
-
-        def work(row):
-            test = row["test"]
-            if not row["status"].startswith("equivalent") and base.get(test) != "passed":
-                bench, name = test.split("::")
-                note = "known issue" if (bench, name) in listed else "no baseline"
-                return f"{note} ({base.get(test)})", None, 0.0
-            # A kept baseline build took no time, so the mutant's own build is
-            # allowed the baseline limit on top
-            allowance = args.timeout if args.reuse_build else 0
-            limit = int(TIME_FACTOR * base_seconds.get(test, args.timeout) + TIME_MARGIN + allowance)
-            return run_mutant(row, tree, args.seed, limit)
-
-        results = list(pool.map(work, rows))
+    # Baselines first, the longest time limit first, then proofs and mutants
+    limits = {bench: max(runner.test_limits(bench, runner.load_bench(bench).TEST_MODULES).get(name, 0.0)
+                         for name in names)
+              for bench, names in benches.items()}
+    for bench in sorted(benches, key=lambda bench: -limits[bench]):
+        scheduler.submit((0, -limits[bench]), baseline, bench)
+    for row in rows:
+        if row["status"].startswith("equivalent"):
+            scheduler.submit((0, 0.0), work, row)
+    scheduler.run()
+    base_time = base_end[0] - started
+    results = [results.get(row["id"], ("not run", None, 0.0)) for row in rows]
 
     # Summary
     failing = 0
