@@ -73,7 +73,7 @@ test:
 MUTANT_UNITS ?= alu bank csr ctx egress fault ingress slot track xbar retx
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --reuse-build $(BUILD)/sim
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --reuse-build $(BUILD)/sim --build $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)

@@ -241,7 +241,11 @@ def main():
     parser.add_argument("--record", action="store_true", help="write the outcomes into mutants.tsv")
     parser.add_argument("--reuse-build", default=None,
                         help="build folder of the benches (make test), kept for the baselines when current")
+    parser.add_argument("--build", default=None, help="folder of the tree copies")
     args = parser.parse_args()
+    if args.build:
+        global BUILD
+        BUILD = Path(args.build).resolve()
     started = time.monotonic()
 
     rows = [row for row in read_rows()
