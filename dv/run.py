@@ -205,12 +205,14 @@ class BenchVerilator(Verilator):
     reach in a control file of its own.
     """
 
-    def __init__(self, public: bool, python_paths: list, makeflags: str, rebuild: bool = True):
+    def __init__(self, public: bool, python_paths: list, makeflags: str, rebuild: bool = True,
+                 hold=None):
         super().__init__()
         self.public = public
         self.python_paths = python_paths
         self.makeflags = makeflags
         self.rebuild = rebuild
+        self.hold = hold
         self.previous = None
         self.kept = (0, 0)
 
@@ -252,7 +254,13 @@ class BenchVerilator(Verilator):
         super()._execute_cmds(cmds[:1], cwd, stdout)
         self.kept = keep_unchanged(Path(self.build_dir), self.previous)
         self.previous = None
-        super()._execute_cmds(cmds[1:], cwd, stdout)
+        if self.hold:
+            self.hold(True)
+        try:
+            super()._execute_cmds(cmds[1:], cwd, stdout)
+        finally:
+            if self.hold:
+                self.hold(False)
 
     # The runner sets PYTHONPATH from its own sys.path, which the benches
     # running in parallel threads cannot share
@@ -278,6 +286,7 @@ class Scheduler:
         self.heap = []
         self.count = 0
         self.pending = 0
+        self.held = False
         self.condition = threading.Condition()
 
         folder.mkdir(parents=True, exist_ok=True)
@@ -290,6 +299,13 @@ class Scheduler:
     def makeflags(self):
         return f" -j{self.jobs} --jobserver-auth=fifo:{self.fifo}"
 
+    def hold(self, held):
+        """Start no new task while held, so that the compilers of the build
+        on the critical path take every token that running tasks free."""
+        with self.condition:
+            self.held = held
+            self.condition.notify_all()
+
     def submit(self, priority, function, *arguments):
         with self.condition:
             heapq.heappush(self.heap, (priority, self.count, function, arguments))
@@ -300,7 +316,7 @@ class Scheduler:
     def _worker(self):
         while True:
             with self.condition:
-                while not self.heap and self.pending:
+                while (not self.heap or self.held) and self.pending:
                     self.condition.wait()
                 if not self.pending:
                     return
@@ -308,7 +324,7 @@ class Scheduler:
             # A token first, then the most urgent task at that moment
             token = os.read(self.tokens, 1)
             with self.condition:
-                if not self.heap:
+                if not self.heap or self.held:
                     os.write(self.tokens, token)
                     continue
                 _, _, function, arguments = heapq.heappop(self.heap)
@@ -379,8 +395,11 @@ class BenchRun:
         sources += [DV / self.name / extra for extra in getattr(self.bench, "EXTRA_SOURCES", [])]
         unique = list(dict.fromkeys(sources))
 
+        # The top-level build is the longest path of a full run, so its
+        # compile holds back new tasks
+        hold = scheduler.hold if BUILD_PRIORITY.get(self.name, 1) == 0 else None
         runner = BenchVerilator(getattr(self.bench, "PUBLIC", True), [str(DV), str(DV / self.name)],
-                                scheduler.makeflags(), self.rebuild)
+                                scheduler.makeflags(), self.rebuild, hold)
         self.build_dir.mkdir(parents=True, exist_ok=True)
         try:
             runner.build(
@@ -394,6 +413,9 @@ class BenchRun:
             )
         except Exception as error:
             self.build_error = str(error)
+
+        # Each test runs on a copy of the runner, which cannot copy the scheduler
+        runner.hold = None
         self.build_seconds = time.monotonic() - self.start
         kept = f", {runner.kept[0]} of {runner.kept[1]} files unchanged" if runner.kept[0] else ""
         self.log(f"{self.name}: build {self.build_seconds:.0f} s{kept}"
