@@ -177,7 +177,7 @@ def apply(row, copy):
     return number + 1
 
 
-def run_mutant(row, tree, seed, limit, prebuilt):
+def run_mutant(row, tree, seed, limit, prebuilt, jobs):
     start = time.monotonic()
     copy = BUILD / row["id"]
     copy_tree(tree, copy)
@@ -186,7 +186,7 @@ def run_mutant(row, tree, seed, limit, prebuilt):
     except RowError as error:
         return str(error), None, time.monotonic() - start
     if row["status"].startswith("equivalent"):
-        return prove(row, tree, copy, limit), line, time.monotonic() - start
+        return prove(row, tree, copy, limit, jobs), line, time.monotonic() - start
     bench, name = row["test"].split("::")
     outcomes, _ = run_tests(copy, bench, [name], copy / "build", seed, limit, seed_from=prebuilt)
     outcome = {"failed": "killed", "passed": "survived"}.get(outcomes[name], outcomes[name])
@@ -204,7 +204,7 @@ def read_filelist(path):
     return files
 
 
-def prove(row, tree, copy, timeout):
+def prove(row, tree, copy, timeout, jobs):
     """Prove the mutated module equal to the original with eqy."""
     module = Path(row["file"]).stem
     files = read_filelist(tree / "rtl" / f"inr_{row['unit']}.f")
@@ -218,7 +218,9 @@ def prove(row, tree, copy, timeout):
     sections.append("[strategy sby]\nuse sby\nengine smtbmc\ndepth 5\n")
     (copy / "equiv.eqy").write_text("\n".join(sections))
 
-    command = ["eqy", "-f", "equiv.eqy", "-d", "equiv"]
+    # The partitions are proved in parallel, since the proof is the longest
+    # task of the run. eqy passes the job count to its own make.
+    command = ["eqy", "-f", "equiv.eqy", "-d", "equiv", "-j", str(jobs)]
     returncode, output = call(command, copy, timeout, dict(os.environ, TMPDIR="/tmp"))
     if output is None:
         return "time-out"
@@ -286,11 +288,15 @@ def main():
             return
 
         # A kept baseline build took no time, so the mutant's own build is
-        # allowed the baseline limit on top
+        # allowed the baseline limit on top. A proof starts before any
+        # baseline and has the baseline limit.
         allowance = args.timeout if args.reuse_build else 0
         limit = int(TIME_FACTOR * base_seconds.get(test, args.timeout) + TIME_MARGIN + allowance)
+        if row["status"].startswith("equivalent"):
+            limit = args.timeout
         bench = test.split("::")[0]
-        results[row["id"]] = run_mutant(row, tree, args.seed, limit, base_build(bench) / bench)
+        results[row["id"]] = run_mutant(row, tree, args.seed, limit, base_build(bench) / bench,
+                                        args.jobs)
 
     def base_build(bench):
         return Path(args.reuse_build).resolve() if args.reuse_build else BUILD / "base" / bench
@@ -310,7 +316,7 @@ def main():
             if row["test"].split("::")[0] == bench and not row["status"].startswith("equivalent"):
                 scheduler.submit((1, -seconds), work, row)
 
-    # Baselines first, the longest time limit first, then proofs and mutants
+    # Proofs first, then baselines, the longest time limit first, then mutants
     limits = {bench: max(runner.test_limits(bench, runner.load_bench(bench).TEST_MODULES).get(name, 0.0)
                          for name in names)
               for bench, names in benches.items()}
@@ -318,7 +324,7 @@ def main():
         scheduler.submit((0, -limits[bench]), baseline, bench)
     for row in rows:
         if row["status"].startswith("equivalent"):
-            scheduler.submit((0, 0.0), work, row)
+            scheduler.submit((-1, 0.0), work, row)
     scheduler.run()
     base_time = base_end[0] - started
     results = [results.get(row["id"], ("not run", None, 0.0)) for row in rows]
