@@ -59,9 +59,9 @@ elab:
 # ------------------------------------------------------------------------------
 
 test:
-	$(if $(BENCH)$(TESTCASE),,$(PYTHON) -m pytest -q -p no:cacheprovider dv/model)
 	$(PYTHON) dv/run.py $(BENCH) \
 	  --jobs $(JOBS) \
+	  $(if $(BENCH)$(TESTCASE),,--model dv/model) \
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
 	  $(if $(SEED),--seed $(SEED)) \
 	  --build $(BUILD)/sim
@@ -73,7 +73,7 @@ test:
 MUTANT_UNITS ?= alu bank csr ctx egress fault ingress slot track xbar retx
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --reuse-build $(BUILD)/sim
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --reuse-build $(BUILD)/sim --build $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)
