@@ -535,7 +535,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("benches", nargs="*")
     parser.add_argument("--testcase", default=None)
-    parser.add_argument("--seed", default=None)
+    parser.add_argument("--seed", default="1",
+                        help="random seed of every test, fixed so that a failure can be rerun")
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"))
     parser.add_argument("--no-rebuild", action="store_true",
                         help="keep a build that is newer than its sources")
