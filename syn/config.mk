@@ -69,10 +69,9 @@ export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The bank is 99 register-file macros with little logic between them. Rows
-# stop 2 um short of every macro, so a wider placement halo leaves rows in
-# each channel for the clock leaves and hold buffers beside the macro pins.
 ifeq ($(DESIGN_NAME),inr_bank)
+# Area for the macro halos below, the bank being 99 macros and little logic
 export CORE_UTILIZATION = 35
+# Rows stop 2 um short of a macro, so 8 um channels keep rows for hold buffers
 export MACRO_PLACE_HALO = 4 4
 endif
