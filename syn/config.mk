@@ -68,3 +68,10 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+ifeq ($(DESIGN_NAME),inr_bank)
+# Area for the macro halos below, the bank being 99 macros and little logic
+export CORE_UTILIZATION = 35
+# Rows stop 2 um short of a macro, so 8 um channels keep rows for hold buffers
+export MACRO_PLACE_HALO = 4 4
+endif
