@@ -459,6 +459,21 @@ DRAIN   Last beat issued, waiting to be transferred
 FINISH  Send-done offered to the done queue
 ======  =====================================================================
 
+Resends
+-------
+
+A resend reads every beat of the partial back from its slot. The parent's
+RESULT can be stored over the partial while the resend waits for a context or
+reads back, and each store raises a final-beat event with the result's data.
+A resend context therefore takes no final-beat events, so result data can only
+reach it through a read-back response, whose ``stored`` bit marks it.
+
+A response with ``stored`` set makes the context stale until its next bind,
+and the port then ends the packet with the discard flag. The send-done of a
+stale resend is not poisoned, because a resend ends no phase and the operation
+must not be aborted for it. DISCARDS counts the packet at its send-done, in
+the same way as a poisoned one.
+
 Header flags
 ------------
 
@@ -492,7 +507,8 @@ to that slot and generation reads every beat, as a send bound from the
 pending queue does, so the beat of the early event is not lost. An old entry
 that matches by chance only costs the reads. Only contexts in WAIT or
 ACTIVE take events, so an event for a later send of the slot of a context in
-DRAIN is recorded here as well.
+DRAIN is recorded here as well. Resends take no events, and an event that
+arrives while a resend of its slot is bound is recorded in the same way.
 
 Flop storage
 ------------

@@ -65,6 +65,8 @@ module inr_egress
   dtype_e      [  SEND_CONTEXTS-1:0] ctx_dtype;
   elem_count_t [  SEND_CONTEXTS-1:0] ctx_count;
   logic        [  SEND_CONTEXTS-1:0] ctx_want;
+  logic        [  SEND_CONTEXTS-1:0] ctx_stale;
+  logic        [  SEND_CONTEXTS-1:0] ctx_resend_r;
   logic        [  SEND_CONTEXTS-1:0] late_valid;
   flags_t      [  SEND_CONTEXTS-1:0] late_flags;
   logic        [  SEND_CONTEXTS-1:0] late_busy;
@@ -148,6 +150,7 @@ module inr_egress
   logic   [         BANKS-1:0] head_hit;
   logic   [         BANKS-1:0] send_hit;
   logic   [         BANKS-1:0] bind_hit;
+  logic                        bind_resend;
 
   // Final beat of the request's operation inside its element count. The
   // function reads only the identifying fields of both records.
@@ -177,9 +180,11 @@ module inr_egress
     end
   end
 
+  assign bind_resend = bind_req.kind == SEND_RESEND;
+
   assign bind_known = head_bind ? head_known : send_known;
   assign bind_flags = head_bind ? head_flags : send_flags;
-  assign bind_hit   = head_bind ? head_hit : send_bind ? send_hit : '0;
+  assign bind_hit = bind_resend ? '0 : head_bind ? head_hit : send_bind ? send_hit : '0;
 
   inr_egress_pending #(
       .RETRIES(PENDING_RETRIES),
@@ -233,12 +238,26 @@ module inr_egress
   logic       [BANKS-1:0][SEND_CONTEXTS-1:0] evt_match;
   logic       [BANKS-1:0][SEND_CONTEXTS-1:0] evt_match_r;
 
+  // Resends read every beat back, and the only event they could see is the
+  // parent's RESULT being stored, whose data must never go up as the partial.
+  // So a resend context, and a resend being bound, takes no events and the
+  // read-back stored bit decides.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_resend_r <= '0;
+    end else begin
+      for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
+        if (bind_valid[ctx]) ctx_resend_r[ctx] <= bind_resend;
+      end
+    end
+  end
+
   // A context whose last beat waits for TREADY takes no more events, so an
   // event for a later send of its slot is kept as an early event.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
-        evt_match[bank][ctx] = i_final_valid[bank] && ctx_open[ctx] &&
+        evt_match[bank][ctx] = i_final_valid[bank] && ctx_open[ctx] && !ctx_resend_r[ctx] &&
             i_final[bank].slot == ctx_slot[ctx] && i_final[bank].gen == ctx_gen[ctx];
       end
     end
@@ -593,6 +612,7 @@ module inr_egress
     dtype_e      [CTX_PER_PORT-1:0]                   dtype_port;
     elem_count_t [CTX_PER_PORT-1:0]                   count_port;
     logic        [CTX_PER_PORT-1:0]                   want_port;
+    logic        [CTX_PER_PORT-1:0]                   stale_port;
     logic        [CTX_PER_PORT-1:0]                   late_valid_port;
     flags_t      [CTX_PER_PORT-1:0]                   late_flags_port;
     logic        [CTX_PER_PORT-1:0]                   late_busy_port;
@@ -614,6 +634,7 @@ module inr_egress
       assign ctx_dtype[Ctx]       = dtype_port[sel];
       assign ctx_count[Ctx]       = count_port[sel];
       assign ctx_want[Ctx]        = want_port[sel];
+      assign ctx_stale[Ctx]       = stale_port[sel];
       assign late_valid_port[sel] = late_valid[Ctx];
       assign late_flags_port[sel] = late_flags[Ctx];
       assign late_busy_port[sel]  = late_busy[Ctx];
@@ -648,6 +669,7 @@ module inr_egress
         .o_ctx_dtype (dtype_port),
         .o_ctx_count (count_port),
         .o_ctx_want  (want_port),
+        .o_ctx_stale (stale_port),
         .i_late_valid(late_valid_port),
         .i_late_flags(late_flags_port),
         .i_late_busy (late_busy_port),
@@ -684,6 +706,7 @@ module inr_egress
   logic       [SEND_CTX_W-1:0] done_winner;
   logic                        done_any;
   send_done_t                  drop_done;
+  logic                        done_discard;
 
   always_comb begin
     done_winner = '0;
@@ -734,6 +757,9 @@ module inr_egress
   // Counters
   // ============================================================================
 
+  // A stale resend is counted as a discarded packet without being poisoned
+  assign done_discard = ctx_done[done_winner].poisoned || ctx_stale[done_winner];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_count <= '0;
@@ -741,7 +767,7 @@ module inr_egress
       o_count.replay       <= i_send_valid && i_send.kind == SEND_REPLAY && !send_drop;
       o_count.resend       <= i_send_valid && i_send.kind == SEND_RESEND && !send_drop;
       o_count.send_dropped <= send_drop;
-      o_count.discard      <= done_any && ctx_done[done_winner].poisoned;
+      o_count.discard      <= done_any && done_discard;
     end
   end
 

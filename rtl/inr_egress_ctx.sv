@@ -27,6 +27,7 @@ module inr_egress_ctx
     input logic                  i_rsp_valid,
     input beat_idx_t             i_rsp_beat,
     input logic                  i_rsp_final,
+    input logic                  i_rsp_stored,
     input flags_t                i_rsp_flags,
 
     // Narrowing flags of final beats, for a root multicast
@@ -58,6 +59,7 @@ module inr_egress_ctx
     output logic                            o_flush,
     output logic       [BEATS_PER_SLOT-1:0] o_known,
     output flags_t                          o_flags,
+    output logic                            o_stale,
     output send_done_t                      o_done
 );
 
@@ -78,6 +80,7 @@ module inr_egress_ctx
   flags_t                          flags_nxt;
   logic                            full_r;
   logic                            poisoned_r;
+  logic                            stale_r;
   logic       [ OUTSTANDING_W-1:0] outstanding_r;
   beat_idx_t                       probe_r;
   logic       [        POLL_W-1:0] probe_wait_r;
@@ -234,6 +237,21 @@ module inr_egress_ctx
   end
 
   // ============================================================================
+  // Stale resend
+  // ============================================================================
+
+  // The parent's RESULT can be stored over the partial while a resend waits
+  // or reads back. A beat read after that store holds the result, so the
+  // packet is ended with discard. This is not a poisoned send and must not
+  // abort the operation, so it stays out of the send-done.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stale_r <= 1'b0;
+    else if (i_bind_valid) stale_r <= 1'b0;
+    else if (i_rsp_valid && i_rsp_stored && collecting && req_r.kind == SEND_RESEND)
+      stale_r <= 1'b1;
+  end
+
+  // ============================================================================
   // Status
   // ============================================================================
 
@@ -251,6 +269,7 @@ module inr_egress_ctx
   assign o_flush = flush_r;
   assign o_known = known_r;
   assign o_flags = flags_r;
+  assign o_stale = stale_r;
 
   always_comb begin
     o_done          = '0;
@@ -296,6 +315,9 @@ module inr_egress_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_rsp_valid && outstanding_r == '0) &&
       !(i_rd_issue && !i_rsp_valid && outstanding_r == '1));
+
+  a_stale_resend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r |-> req_r.kind == SEND_RESEND);
 
   a_probe_while_probing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_probe_grant |-> o_probe_valid);

@@ -29,6 +29,7 @@ module inr_egress_port
     output dtype_e      [  CTX_PER_PORT-1:0] o_ctx_dtype,
     output elem_count_t [  CTX_PER_PORT-1:0] o_ctx_count,
     output logic        [  CTX_PER_PORT-1:0] o_ctx_want,
+    output logic        [  CTX_PER_PORT-1:0] o_ctx_stale,
 
     // Narrowing flags of final beats
     input logic   [CTX_PER_PORT-1:0] i_late_valid,
@@ -161,6 +162,7 @@ module inr_egress_port
         .i_rsp_valid      (rsp_to_ctx[sel]),
         .i_rsp_beat       (rsp.beat),
         .i_rsp_final      (rsp_final),
+        .i_rsp_stored     (rsp_stored),
         .i_rsp_flags      (rsp_flags),
         .i_late_valid     (i_late_valid[sel]),
         .i_late_flags     (i_late_flags[sel]),
@@ -184,6 +186,7 @@ module inr_egress_port
         .o_flush          (ctx_flush[sel]),
         .o_known          (ctx_known[sel]),
         .o_flags          (ctx_flags[sel]),
+        .o_stale          (o_ctx_stale[sel]),
         .o_done           (o_done[sel])
     );
 
@@ -213,12 +216,17 @@ module inr_egress_port
   logic      [       ENTRY_W-1:0] head;
   logic      [        POLL_W-1:0] backoff_r;
   logic                           poison_acc_r;
+  logic                           act_stale;
 
   assign act_req = ctx_req[active_sel_r];
   assign act_beats = ctx_beats[active_sel_r];
   assign act_flush = ctx_flush[active_sel_r];
   assign act_known = ctx_known[active_sel_r];
   assign head = next_r[ENTRY_W-1:0];
+
+  // A stale resend ends with discard through the last beat's poison bit only,
+  // so its send-done is not poisoned
+  assign act_stale = o_ctx_stale[active_sel_r];
 
   // Sends bound late and replays read every beat without waiting for an event
   assign poll_mode = ctx_late[active_sel_r] || act_req.kind == SEND_REPLAY ||
@@ -630,7 +638,7 @@ module inr_egress_port
   always_ff @(posedge i_clk) begin
     if (data_issue || flush_issue || ctrl_issue) begin
       s1_last_r    <= last_issue || ctrl_issue;
-      s1_poison_r  <= data_issue && entry_poison_r[head];
+      s1_poison_r  <= (data_issue && entry_poison_r[head]) || (last_issue && act_stale);
       s1_narrow_r  <= !ctrl_issue && act_narrow;
       s1_emit_r    <= !data_issue || issue_emit;
       s1_quarter_r <= issue_quarter;

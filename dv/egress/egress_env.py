@@ -399,7 +399,7 @@ class EgressBench:
             if entry["cycle"] + 1 not in self.drop_pulses and entry["cycle"] + 1 <= self.now:
                 self.error(f"{key} dropped without a SEND_DROPPED count at once")
             self.expected.pop(key, None)
-        elif done["poisoned"]:
+        elif self.expected[key].discard:
             self.discards += 1
 
         # A send is done once its last beat has been transferred
@@ -448,9 +448,10 @@ class EgressBench:
                 _, slot, beat = queue.pop(0)
                 image = self.images[slot]
                 image.final_cycle[beat] = self.now
+                words = image.event_words or image.words
                 event = {
                     "slot": slot, "gen": image.gen, "beat": beat, "poison": image.poison[beat],
-                    "flags": image.flags[beat], "data": m.lanes_to_int(image.words[beat]),
+                    "flags": image.flags[beat], "data": m.lanes_to_int(words[beat]),
                 }
                 valid |= 1 << bank
                 self.stats["events"] += 1
@@ -495,7 +496,7 @@ class EgressBench:
         self.stats["reads"] += 1
         final_cycle = image.final_cycle[beat] if image else None
         if final_cycle is not None and final_cycle < self.now:
-            stored = image.partial is not None
+            stored = image.partial is not None or bool(image.stored and image.stored[beat])
             response = {
                 "tag": request["tag"], "beat": beat, "final": 1, "stored": int(stored),
                 "poison": image.poison[beat], "flags": image.flags[beat],
@@ -558,7 +559,7 @@ class EgressBench:
         if self.drop_count != self.dropped:
             self.error(f"SEND_DROPPED counted {self.drop_count}, drops reported {self.dropped}")
         if self.discard_count != self.discards:
-            self.error(f"DISCARDS counted {self.discard_count}, poisoned sends {self.discards}")
+            self.error(f"DISCARDS counted {self.discard_count}, discarded packets {self.discards}")
         for port in range(m.PORTS):
             if self.partial[port]:
                 self.error(f"port {port} stopped inside a packet")

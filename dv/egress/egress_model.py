@@ -208,6 +208,10 @@ class SlotImage:
     # Words left final by the upward partial at a node that is not the root.
     # The words above replace them as the RESULT is stored.
     partial: list = None
+    # Beats of a resend's slot that read back as the parent's stored RESULT
+    stored: list = None
+    # Data of the final-beat events when they differ from the read-back
+    event_words: list = None
 
 
 # ==============================================================================
@@ -286,6 +290,8 @@ def data_packet(request, image):
         request.group, request.seq, request.rank, header_flags, count,
     )
     discard = int(any(image.poison[beat] for beat in range(used)))
+    if request.kind == SEND_RESEND and image.stored:
+        discard |= int(any(image.stored[beat] for beat in range(used)))
     return ExpectedPacket(
         key=request.key(),
         beats=split_beats(head + payload),

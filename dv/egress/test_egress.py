@@ -624,3 +624,64 @@ async def test_done_after_last_beat(dut):
     if bench.stats["tlast_stalls"] == 0:
         bench.error("no last beat was held")
     assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_resend_stored(dut):
+    """A resend that reads back a stored RESULT beat ends with discard, and no other does."""
+    bench = await start(dut, 19)
+    bench.tready_prob = [0.8, 1.0, 0.7, 0.9]
+    bench.rd_ready_prob = 0.8
+    pool = SlotPool(bench)
+    rng = bench.rng
+
+    # Elements, stored beats, poisoned beats
+    cases = [
+        (1, (0,), ()),
+        (1, (), ()),
+        (1024, (31,), ()),
+        (1024, tuple(range(32)), ()),
+        (1024, (), ()),
+        (700, (3, 4), ()),
+        (64, (2,), ()),
+        (33, (1,), (1,)),
+        (40, (), (0,)),
+        (300, (), ()),
+    ]
+    expected_discards = 0
+    requests = []
+    for index, (elements, stored, poison) in enumerate(cases):
+        slot = pool.take()
+        gen = rng.randrange(16)
+        image = bench.new_image(slot, gen, poison_beats=poison, final=True)
+        image.stored = [int(beat in stored) for beat in range(m.BEATS_PER_SLOT)]
+        used = range(m.beats_of(elements))
+        expected_discards += any(beat in stored or beat in poison for beat in used)
+        request = bench.request(m.SEND_RESEND, slot, gen, elements, dtype=rng.choice(DATA_TYPES))
+        bench.queue_send(request, [], not_before=index * 20)
+        requests.append((request, bool(poison)))
+
+    # RESULT events for the slot while the resend reads its partial back
+    for index in range(6):
+        elements = rng.choice((1, 32, 500, 1024))
+        slot = pool.take()
+        gen = rng.randrange(16)
+        image = bench.new_image(slot, gen, final=True)
+        image.event_words = [[rng.getrandbits(32) for _ in range(m.LANES)]
+                             for _ in range(m.BEATS_PER_SLOT)]
+        request = bench.request(m.SEND_RESEND, slot, gen, elements, dtype=m.DT_FP32)
+        plan = bench.event_plan(m.beats_of(elements), start=rng.randint(1, 12), order="random",
+                                gap=(0, 2))
+        bench.queue_send(request, plan, not_before=300 + index * 30)
+        requests.append((request, False))
+    await finish(bench)
+
+    for request, poisoned in requests:
+        done = bench.dones[request.key()]
+        if done["poisoned"] != int(poisoned):
+            bench.error(f"resend {request.key()}: send-done poisoned {done['poisoned']}")
+    if bench.discard_count != expected_discards:
+        bench.error(f"{bench.discard_count} discards counted, expected {expected_discards}")
+    if bench.stats["events"] == 0:
+        bench.error("no RESULT event reached a resend")
+    assert not bench.errors, bench.errors[0]
