@@ -113,6 +113,7 @@ class Expected:
     earliest: int | None = None
     latest: int | None = None
     dropped: bool = False
+    result_cycle: int | None = None
 
     def destinations(self) -> frozenset:
         if self.multicast:
@@ -144,8 +145,14 @@ class Expected:
             return False
         return packet.destinations() == self.destinations()
 
+    def read_result(self, packet) -> bool:
+        """An upward resend that met the parent's stored RESULT and was discarded for it."""
+        return (packet.discard and not self.discard and self.result_cycle is not None
+                and self.result_cycle <= packet.end_cycle)
+
     def check(self, packet) -> list:
         errors = list(packet.errors)
+        discarded = self.discard or self.read_result(packet)
         want = self.header
         seen = packet.header
         if not seen.crc_ok():
@@ -171,7 +178,7 @@ class Expected:
         if not self.accepts_form(packet):
             errors.append(f"TUSER destination {packet.destination:#x} multicast {int(packet.multicast)}, "
                           f"expected {self.destination:#x} multicast {int(self.multicast)}")
-        if packet.discard != self.discard:
+        if packet.discard != discarded:
             errors.append(f"discard {int(packet.discard)}, expected {int(self.discard)}")
         if self.earliest is not None and packet.start_cycle < self.earliest:
             errors.append(f"started at cycle {packet.start_cycle}, before cycle {self.earliest}")
@@ -183,7 +190,7 @@ class Expected:
             length += self.payload.count * ELEMENT_BYTES[self.payload.dtype]
         if len(packet.raw) != length:
             errors.append(f"{len(packet.raw)} bytes, expected {length}")
-        elif self.payload is not None and not self.discard:
+        elif self.payload is not None and not discarded:
             errors += self.payload.check(packet.payload)
             reference = self.same_as.packet if self.same_as is not None else None
             if reference is not None and not reference.discard:
@@ -573,6 +580,9 @@ class NodeModel:
                 partial = entry.partial_packet
                 expected = self._data(group, entry, "resend", Direction.UP, group.config.parent_port,
                                       False, partial.payload, 0, same_as=partial)
+                operation = entry.operation
+                if entry.state != State.UPWAIT and operation is not None and operation.outcome == "result":
+                    self._result_crosses(expected, operation.ended)
                 counter = Counter.RESENDS
             sent.append((expected, counter))
 
@@ -861,6 +871,20 @@ class NodeModel:
         expected.on_missing = missing
         return expected
 
+    def _result_crosses(self, expected: Expected, cycle: int):
+        """The parent's RESULT was stored before this resend left, so it may end discarded."""
+        if expected.result_cycle is not None or expected.discard:
+            return
+        expected.result_cycle = cycle
+        seen_before = expected.on_packet
+
+        def seen(packet):
+            if expected.read_result(packet):
+                self.counters[Counter.DISCARDS] += 1
+            if seen_before is not None:
+                seen_before(packet)
+        expected.on_packet = seen
+
     def _emit_resend(self, group: Group, entry: Entry):
         partial = entry.partial_packet
         self._emit(self._droppable(self._data(group, entry, "resend", Direction.UP, group.config.parent_port,
@@ -1096,6 +1120,12 @@ class NodeModel:
         raw = self._payload(frame, header)
         entry.result_raw = raw
         entry.result_dtype = DType(header.dtype)
+
+        # Resends still on their way may read the stored RESULT back
+        for expected in self.retry_sends:
+            if expected.kind == "resend" and expected.packet is None and not expected.dropped \
+                    and (expected.header.group, expected.header.seq) == (group.gid, entry.seq):
+                self._result_crosses(expected, self.now)
 
         # Stored in FP32 and narrowed again, so a RESULT in the group's type keeps its bits
         # The multicast header leaves before the data is narrowed, so it keeps the RESULT's flags

@@ -844,6 +844,89 @@ def test_resend_seen_after_the_result_carries_the_partial():
     assert not model.expected[-1].check(resend)
 
 
+def sent_partial(model, scoreboard=None, cycle=10):
+    x = np.ones(2, np.float32)
+    model.receive(contribution(8, 0, 1, x), now=0)
+    model.receive(contribution(8, 0, 2, x), now=cycle)
+    partial = model.expected[-1]
+    if scoreboard is not None:
+        scoreboard.add_packet(seen(partial, cycle + 30))
+    else:
+        partial.packet = seen(partial, cycle + 30)
+        partial.on_sent(False)
+    return partial
+
+
+def test_requested_resend_crossing_the_result():
+    from env.scoreboard import Scoreboard
+    model = timed_leaf()
+    scoreboard = Scoreboard(model)
+    sent_partial(model, scoreboard)
+    model.now = 200
+    assert model.receive(downward(Opcode.RETX_REQUEST, 8, 0), now=200).action == "resend"
+    resend = model.expected[-1]
+    assert resend.result_cycle is None
+    model.receive(downward(Opcode.RESULT, 8, 0, np.full(2, 7.0, np.float32)), now=260)
+    assert resend.result_cycle == 260
+    multicast = model.expected[-1]
+    scoreboard.add_packet(seen(multicast, 300))
+
+    # Discarded with any payload, but never with a wrong header or length
+    garbage = bytes(range(8))
+    assert not resend.check(seen(resend, 280, discard=True, payload=garbage))
+    assert resend.check(seen(resend, 250, discard=True, payload=garbage))
+    assert resend.check(seen(resend, 280, discard=False, payload=garbage))
+    assert resend.check(seen(resend, 280, discard=True, payload=garbage[:4]))
+    wrong = seen(resend, 280, discard=True)
+    wrong.header = wrong.header.with_fields(rank=3)
+    assert resend.check(wrong)
+
+    # Counted as a resend and as a discard
+    discards = int(model.counters[Counter.DISCARDS])
+    scoreboard.add_packet(seen(resend, 280, discard=True, payload=garbage))
+    assert not scoreboard.report()
+    assert model.counters[Counter.DISCARDS] == discards + 1
+    assert model.counters[Counter.RESENDS] == 1
+    assert model.faults == [] and model.state_of(8, 0) == State.RETAIN
+
+
+def test_requested_resend_crossing_the_result_with_the_partial():
+    from env.scoreboard import Scoreboard
+    model = timed_leaf()
+    scoreboard = Scoreboard(model)
+    sent_partial(model, scoreboard)
+    model.receive(downward(Opcode.RETX_REQUEST, 8, 0), now=200)
+    resend = model.expected[-1]
+    model.receive(downward(Opcode.RESULT, 8, 0, np.full(2, 7.0, np.float32)), now=260)
+    scoreboard.add_packet(seen(model.expected[-1], 300))
+    scoreboard.add_packet(seen(resend, 280))
+    assert not scoreboard.report()
+    assert model.counters[Counter.DISCARDS] == 0
+
+
+def test_resend_before_the_result_is_never_discarded():
+    model = timed_leaf()
+    sent_partial(model)
+    model.receive(downward(Opcode.RETX_REQUEST, 8, 0), now=200)
+    resend = model.expected[-1]
+    resend.packet = seen(resend, 240)
+    model.receive(downward(Opcode.RESULT, 8, 0, np.full(2, 7.0, np.float32)), now=260)
+    assert resend.result_cycle is None
+    assert resend.check(seen(resend, 240, discard=True))
+    assert resend.check(seen(resend, 240, payload=bytes(range(8))))
+
+
+def test_timer_resend_after_the_result_may_be_discarded():
+    model = timed_leaf()
+    partial = sent_partial(model)
+    model.receive(downward(Opcode.RESULT, 8, 0, np.full(2, 7.0, np.float32)), now=1024 - 30)
+    packet = seen(partial, 1024 - 20, discard=True, payload=bytes(range(8)))
+    assert model.observe(packet)
+    resend = model.expected[-1]
+    assert resend.kind == "resend" and resend.result_cycle == 1024 - 30
+    assert not resend.check(packet)
+
+
 # ------------------------------------------------------------------------------
 # Replays and resends waiting for a send context
 # ------------------------------------------------------------------------------
