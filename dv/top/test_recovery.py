@@ -9,7 +9,9 @@ import numpy as np
 
 from env import Inr, mask_of
 from env.traffic import Link, TreeGroup
-from model import Counter, Direction, FaultKind, NackReason, Opcode, State, retry_bound
+from model import (Counter, Direction, DType, FaultKind, NackReason, Opcode, State, retry_bound,
+                   to_bytes)
+from model.node import TIMER_LATE
 
 # Fault kinds that report an abort
 ABORT_FAULTS = (FaultKind.ABORT_TIMEOUT, FaultKind.ABORT_RECEIVED, FaultKind.POISON, FaultKind.TRUNCATED)
@@ -189,6 +191,86 @@ async def test_resend_crosses_result(dut):
     await wait_until(inr, opened + retry_bound(timeout) + TRANSIT)
     assert len(sent(inr, Opcode.CONTRIBUTION, 41, 0)) == 2
     assert not sent(inr, Opcode.ABORT, 41, 0) and not sent(inr, Opcode.ABORT, 40, 0)
+    await inr.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_resend_waits_for_result(dut):
+    """Upward resends held at the egress while the parent's RESULT is stored: the partial or a discard."""
+    timeout = 4096
+    inr = await started(dut, timeout=timeout)
+    rng = inr.np_rng
+    count = 1024
+    parent = 58
+    plans = [(44, "request, egress held"), (45, "timer, egress held"), (46, "request, egress slowed")]
+    records = []
+
+    for index, (gid, how) in enumerate(plans):
+        children = [4 + index, 36 + index]
+        await inr.group_create(gid=gid, children=mask_of(children), parent_port=parent, root=False,
+                               dtype="int32", quota=2, rank=10 + index)
+        data = {port: rng.integers(-1000, 1000, count).astype(np.int32) for port in children}
+        for port in children:
+            await inr.contribute(port=port, gid=gid, seq=0, data=data[port])
+        partial = await inr.expect_up(gid, 0)
+        opened = opened_at(inr, gid, 0)
+        partial_packet = sent(inr, Opcode.CONTRIBUTION, gid, 0)[0]
+        await inr.cycles(TRANSIT)
+
+        # Start the resend, then let it wait for the egress
+        if how.startswith("timer"):
+            inr.hold_egress()
+            await wait_until(inr, opened + timeout + TIMER_LATE + TRANSIT)
+        elif how.endswith("held"):
+            inr.hold_egress()
+            transfer = await inr.parent_control(Opcode.RETX_REQUEST, gid, 0)
+            assert transfer.outcome.action == "resend", transfer.outcome
+            await inr.cycles(TRANSIT)
+        else:
+            inr.set_backpressure(0.02)
+            transfer = await inr.parent_control(Opcode.RETX_REQUEST, gid, 0)
+            assert transfer.outcome.action == "resend", transfer.outcome
+            await inr.cycles(4 * TRANSIT)
+
+        # The parent's RESULT is stored while the resend waits
+        answer = (partial + 5).astype(np.int32)
+        result = await inr.parent_result(gid, 0, answer, wait=False)
+        await inr.cycles(TRANSIT)
+        assert result.start_cycle is not None, f"{how}: RESULT not accepted while the resend waited"
+        assert len(sent(inr, Opcode.CONTRIBUTION, gid, 0)) == 1, f"{how}: resend left before the RESULT"
+        inr.hold_egress(False)
+        await inr.wait_transfer(result)
+        assert result.outcome.action == "stored", result.outcome
+        multicast = await inr.wait_multicast(gid, 0)
+        await inr.wait_packet(lambda packet: len(sent(inr, Opcode.CONTRIBUTION, gid, 0)) >= 2,
+                              timeout=4 * TRANSIT, what=f"upward resend of group {gid}")
+        await inr.cycles(TRANSIT)
+
+        # The resend carries exactly the partial or ends discarded
+        upward = sent(inr, Opcode.CONTRIBUTION, gid, 0)
+        assert len(upward) == 2, f"{how}: {len(upward)} upward packets, expected the partial and one resend"
+        resend = upward[1]
+        header = resend.header
+        assert (header.direction, header.rank, header.count, header.flags) == (Direction.UP, 10 + index, count, 0)
+        assert resend.destination == parent and not resend.multicast
+        if not resend.discard:
+            assert resend.payload == partial_packet.payload, f"{how}: resend without discard and not the partial"
+        records.append(f"{how}: {'discarded' if resend.discard else 'partial'}")
+
+        # The children get the RESULT, and nothing aborts
+        assert not multicast.discard, f"{how}: multicast discarded"
+        assert multicast.destinations() == frozenset(children)
+        assert multicast.payload == to_bytes(answer, DType.INT32), f"{how}: multicast is not the RESULT"
+        assert not sent(inr, Opcode.ABORT, gid, 0), f"{how}: ABORT sent"
+        assert inr.model.state_of(gid, 0) == State.RETAIN
+
+    await inr.cycles(timeout)
+    await inr.faults(timeout=200)
+    poisoned = [record for record in inr.fault_log if record[0] in ABORT_FAULTS]
+    assert not poisoned, f"abort or POISON fault records {poisoned}"
+    for gid, _ in plans:
+        assert not sent(inr, Opcode.ABORT, gid, 0), f"group {gid}: ABORT sent"
+    inr.log.info("resends seen: %s", "; ".join(records))
     await inr.finish()
 
 
