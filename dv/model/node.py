@@ -657,6 +657,10 @@ class NodeModel:
         if self.window is not None:
             expected.earliest = self.window[0]
             expected.latest = self.window[1] + self.egress_allowance
+            # A resend can wait in the pending-send queue, whose size is
+            # bounded but whose waiting time is not
+            if expected.kind == "resend":
+                expected.latest = None
         if expected.discard:
             self.counters[Counter.DISCARDS] += 1
         if self.record:

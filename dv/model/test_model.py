@@ -744,7 +744,8 @@ def test_shared_budget_and_resend():
     partial.on_sent(False)
     model.advance(100 + 2 * 1024 + TIMER_LATE)
     resend = model.expected[-1]
-    assert resend.kind == "resend" and resend.latest == 100 + 2 * 1024 + TIMER_LATE
+    assert resend.kind == "resend" and resend.earliest == 100 + 2 * 1024 - TIMER_EARLY
+    assert resend.latest is None
 
     # With no other replay or resend waiting, the resend must be sent
     assert not resend.optional
