@@ -22,17 +22,18 @@ module inr_alu_narrow_lane
   localparam int SHIFT_W = 5;
   localparam int KEEP_W = 11;
   localparam int FIELD_W = 16;
-  localparam int ALIGN_W = SIG_W + (1 << SHIFT_W);
 
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
   localparam logic [SHIFT_W-1:0] SHIFT_ALL = '1;
 
   // Values with a biased FP32 exponent below the threshold land on the
   // target's subnormal range
+  // The top field is the FP32 exponent field that lands on the target's
+  // largest exponent, which is also the exponent of its largest value.
   typedef struct packed {
     logic [3:0]         man_w;
     logic [EXP_W-1:0]   threshold;
-    logic [EXP_W-1:0]   top_exp;
+    logic [EXP_W-1:0]   top_field;
     logic [FIELD_W-2:0] largest;
     logic [FIELD_W-1:0] quiet_nan;
     logic               has_infinity;
@@ -42,9 +43,9 @@ module inr_alu_narrow_lane
 
   function automatic format_t format_of(input dtype_e dtype);
     unique case (dtype)
-      DT_FP16: return '{4'd10, 8'd113, 8'd30, 15'h7BFF, 16'h7E00, 1'b1, 1'b0, 1'b0};
-      DT_E4M3: return '{4'd3, 8'd121, 8'd15, 15'h007E, 16'h007F, 1'b0, 1'b1, 1'b1};
-      DT_E5M2: return '{4'd2, 8'd113, 8'd30, 15'h007B, 16'h007E, 1'b1, 1'b1, 1'b1};
+      DT_FP16: return '{4'd10, 8'd113, 8'd142, 15'h7BFF, 16'h7E00, 1'b1, 1'b0, 1'b0};
+      DT_E4M3: return '{4'd3, 8'd121, 8'd135, 15'h007E, 16'h007F, 1'b0, 1'b1, 1'b1};
+      DT_E5M2: return '{4'd2, 8'd113, 8'd142, 15'h007B, 16'h007E, 1'b1, 1'b1, 1'b1};
       default: return '{4'd7, 8'd1, 8'd254, 15'h7F7F, 16'h7FC0, 1'b1, 1'b0, 1'b0};
     endcase
   endfunction
@@ -60,15 +61,23 @@ module inr_alu_narrow_lane
   logic [EXP_W-1:0] exp_field;
   logic [EXP_W-1:0] exp_eff;
   logic [SIG_W-1:0] sig;
+  logic nan;
+  logic infinite;
   logic subnormal_out;
   logic [EXP_W-1:0] below;
   logic [EXP_W:0] shift_total;
   logic [SHIFT_W-1:0] shift;
-  logic [ALIGN_W-1:0] align_field;
-  logic [KEEP_W-1:0] keep;
+  logic [KEEP_W:0] keep_guard;
+  logic [SIG_W-1:0] sticky_mask;
   logic [EXP_W-1:0] exp_out;
   logic [FIELD_W-2:0] fraction_mask;
   logic [FIELD_W-2:0] magnitude;
+  logic [FRAC_W-1:0] top_bits;
+  logic [FRAC_W-1:0] top_dropped;
+  logic [FIELD_W-2:0] top_fraction;
+  logic top_guard;
+  logic top_sticky;
+  logic top_beyond;
 
   logic [LANE_W-1:0] word_r1;
   dtype_e dtype_r1;
@@ -78,38 +87,55 @@ module inr_alu_narrow_lane
   logic [FIELD_W-2:0] magnitude_r1;
   logic guard_r1;
   logic sticky_r1;
-  logic exp_over_r1;
+  logic over_r1;
 
   assign format_in = format_of(i_dtype);
   assign exp_field = i_data[LANE_W-2-:EXP_W];
   assign exp_eff = exp_field == '0 ? EXP_W'(1) : exp_field;
   assign sig = {exp_field != '0, i_data[FRAC_W-1:0]};
+  assign nan = exp_field == EXP_ONES && i_data[FRAC_W-1:0] != '0;
+  assign infinite = exp_field == EXP_ONES && i_data[FRAC_W-1:0] == '0;
 
   // Distance below the target's normal range, plus the dropped fraction bits
   assign subnormal_out = exp_eff < format_in.threshold;
   assign below = subnormal_out ? format_in.threshold - exp_eff : '0;
   assign shift_total = {1'b0, below} + (EXP_W + 1)'(FRAC_W - format_in.man_w);
   assign shift = shift_total >= (EXP_W + 1)'(SHIFT_ALL) ? SHIFT_ALL : shift_total[SHIFT_W-1:0];
-  assign align_field = {sig, (ALIGN_W - SIG_W)'(0)} >> shift;
-  assign keep = align_field[ALIGN_W-SIG_W+:KEEP_W];
+
+  // Kept bits over the guard bit. The sticky bit is an OR under a mask, so
+  // the shifter only has to produce the low bits of the result.
+  assign keep_guard = (KEEP_W + 1)'({sig, 1'b0} >> shift);
+  assign sticky_mask = SIG_W'(~({(SIG_W + 1) {1'b1}} << shift) >> 1);
 
   // Target exponent field before rounding. Only a normal input that stays in
   // the normal range keeps its hidden bit, and every other case has field 0.
   assign exp_out = subnormal_out || exp_field == '0 ? '0 : exp_eff - format_in.threshold + 1'b1;
   assign fraction_mask = ~((FIELD_W - 1)'('1) << format_in.man_w);
   assign magnitude = (FIELD_W - 1)'(exp_out) << format_in.man_w
-      | (FIELD_W - 1)'(keep) & fraction_mask;
+      | (FIELD_W - 1)'(keep_guard[KEEP_W:1]) & fraction_mask;
+
+  // A value passes the largest one only from the top exponent, where the
+  // shift is fixed, so the range check reads the input bits directly. A
+  // lane whose data are unused then keeps no shifter for its flags.
+  assign top_bits = i_data[FRAC_W-1:0] >> (FRAC_W - 1 - int'(format_in.man_w));
+  assign top_dropped = ~({FRAC_W{1'b1}} << (FRAC_W - 1 - int'(format_in.man_w)));
+  assign top_fraction = (FIELD_W - 1)'(top_bits[FRAC_W-1:1]);
+  assign top_guard = top_bits[0];
+  assign top_sticky = |(i_data[FRAC_W-1:0] & top_dropped);
+  assign top_beyond = top_fraction > (format_in.largest & fraction_mask) ||
+      top_fraction == (format_in.largest & fraction_mask) && top_guard &&
+      (top_fraction[0] || top_sticky);
 
   always_ff @(posedge i_clk) begin
-    word_r1      <= i_data;
-    dtype_r1     <= i_dtype;
+    word_r1 <= i_data;
+    dtype_r1 <= i_dtype;
     narrowing_r1 <= i_dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
-    nan_r1       <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] != '0;
-    infinite_r1  <= exp_field == EXP_ONES && i_data[FRAC_W-1:0] == '0;
+    nan_r1 <= nan;
+    infinite_r1 <= infinite;
     magnitude_r1 <= magnitude;
-    guard_r1     <= align_field[ALIGN_W-SIG_W-1];
-    sticky_r1    <= |align_field[ALIGN_W-SIG_W-2:0];
-    exp_over_r1  <= exp_out > format_in.top_exp;
+    guard_r1 <= keep_guard[0];
+    sticky_r1 <= |(sig & sticky_mask);
+    over_r1 <= exp_field > format_in.top_field || exp_field == format_in.top_field && top_beyond;
   end
 
   // ============================================================================
@@ -132,12 +158,10 @@ module inr_alu_narrow_lane
   assign format_r1 = format_of(dtype_r1);
 
   // A fraction carry steps the exponent field, which also turns a subnormal
-  // into a normal. The range check looks at the value before the increment,
-  // so it runs beside it.
+  // into a normal
   assign round_up = guard_r1 && (magnitude_r1[0] || sticky_r1);
   assign rounded = FIELD_W'(magnitude_r1) + FIELD_W'(round_up);
-  assign beyond = !nan_r1 && !infinite_r1 && (exp_over_r1 || magnitude_r1 > format_r1.largest
-      || magnitude_r1 == format_r1.largest && round_up);
+  assign beyond = !nan_r1 && !infinite_r1 && over_r1;
 
   // E4M3 has no infinity, so an infinite input saturates like a finite one
   assign saturate = format_r1.saturates && (beyond || infinite_r1 && !format_r1.has_infinity);

@@ -26,25 +26,42 @@ module inr_egress_flags
   // Narrowing
   // ============================================================================
 
-  // Lanes past the element count are zeroed, which narrows without flags
-  lanes_t data;
+  // Only the flags of the lanes are read, so synthesis keeps none of their
+  // data path. Lanes past the element count would raise no flag as zeros,
+  // so their flags are masked instead of their data.
+  flags_t [LANES-1:0] lane_flags;
+  logic   [LANES-1:0] lanes_r;
+  flags_t             flags_any;
+  flags_t             flags_r;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assign data[lane] = i_lanes[lane] ? i_data[lane] : '0;
+    /* verilator lint_off PINCONNECTEMPTY */
+    inr_alu_narrow_lane u_lane (
+        .i_clk  (i_clk),
+        .i_dtype(i_dtype),
+        .i_data (i_data[lane]),
+        .o_data (),
+        .o_flags(lane_flags[lane])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  inr_alu_narrow u_narrow (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_dtype(i_dtype),
-      .i_data (data),
-      .o_valid(),
-      .o_data (),
-      .o_flags(o_flags)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge i_clk) begin
+    lanes_r <= i_lanes;
+  end
+
+  always_comb begin
+    flags_any = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lanes_r[lane]) flags_any = flags_any | lane_flags[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flags_r <= flags_any;
+  end
+
+  assign o_flags = flags_r;
 
   // ============================================================================
   // Context match
