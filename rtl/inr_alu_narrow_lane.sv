@@ -72,12 +72,9 @@ module inr_alu_narrow_lane
   logic [EXP_W-1:0] exp_out;
   logic [FIELD_W-2:0] fraction_mask;
   logic [FIELD_W-2:0] magnitude;
-  logic [FRAC_W-1:0] top_bits;
-  logic [FRAC_W-1:0] top_dropped;
   logic [FIELD_W-2:0] top_fraction;
-  logic top_guard;
-  logic top_sticky;
-  logic top_beyond;
+  logic [FIELD_W-2:0] largest_fraction;
+  logic top_exp;
 
   logic [LANE_W-1:0] word_r1;
   dtype_e dtype_r1;
@@ -88,6 +85,7 @@ module inr_alu_narrow_lane
   logic guard_r1;
   logic sticky_r1;
   logic over_r1;
+  logic edge_r1;
 
   assign format_in = format_of(i_dtype);
   assign exp_field = i_data[LANE_W-2-:EXP_W];
@@ -115,27 +113,23 @@ module inr_alu_narrow_lane
       | (FIELD_W - 1)'(keep_guard[KEEP_W:1]) & fraction_mask;
 
   // A value passes the largest one only from the top exponent, where the
-  // shift is fixed, so the range check reads the input bits directly. A
-  // lane whose data are unused then keeps no shifter for its flags.
-  assign top_bits = i_data[FRAC_W-1:0] >> (FRAC_W - 1 - int'(format_in.man_w));
-  assign top_dropped = ~({FRAC_W{1'b1}} << (FRAC_W - 1 - int'(format_in.man_w)));
-  assign top_fraction = (FIELD_W - 1)'(top_bits[FRAC_W-1:1]);
-  assign top_guard = top_bits[0];
-  assign top_sticky = |(i_data[FRAC_W-1:0] & top_dropped);
-  assign top_beyond = top_fraction > (format_in.largest & fraction_mask) ||
-      top_fraction == (format_in.largest & fraction_mask) && top_guard &&
-      (top_fraction[0] || top_sticky);
+  // shift is fixed, so the range check reads the fraction of the input and
+  // not the shifter. A lane whose data are unused then keeps no shifter.
+  assign top_fraction = (FIELD_W - 1)'(i_data[FRAC_W-1:0] >> (FRAC_W - int'(format_in.man_w)));
+  assign largest_fraction = format_in.largest & fraction_mask;
+  assign top_exp = exp_field == format_in.top_field;
 
   always_ff @(posedge i_clk) begin
-    word_r1 <= i_data;
-    dtype_r1 <= i_dtype;
+    word_r1      <= i_data;
+    dtype_r1     <= i_dtype;
     narrowing_r1 <= i_dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
-    nan_r1 <= nan;
-    infinite_r1 <= infinite;
+    nan_r1       <= nan;
+    infinite_r1  <= infinite;
     magnitude_r1 <= magnitude;
-    guard_r1 <= keep_guard[0];
-    sticky_r1 <= |(sig & sticky_mask);
-    over_r1 <= exp_field > format_in.top_field || exp_field == format_in.top_field && top_beyond;
+    guard_r1     <= keep_guard[0];
+    sticky_r1    <= |(sig & sticky_mask);
+    over_r1      <= exp_field > format_in.top_field || top_exp && top_fraction > largest_fraction;
+    edge_r1      <= top_exp && top_fraction == largest_fraction;
   end
 
   // ============================================================================
@@ -161,7 +155,10 @@ module inr_alu_narrow_lane
   // into a normal
   assign round_up = guard_r1 && (magnitude_r1[0] || sticky_r1);
   assign rounded = FIELD_W'(magnitude_r1) + FIELD_W'(round_up);
-  assign beyond = !nan_r1 && !infinite_r1 && over_r1;
+
+  // At the largest value its last fraction bit is the one that rounding reads
+  assign beyond = !nan_r1 && !infinite_r1 &&
+      (over_r1 || edge_r1 && guard_r1 && (format_r1.largest[0] || sticky_r1));
 
   // E4M3 has no infinity, so an infinite input saturates like a finite one
   assign saturate = format_r1.saturates && (beyond || infinite_r1 && !format_r1.has_infinity);

@@ -79,8 +79,9 @@ module inr_egress_port
   localparam int ARB_W = 2;
   localparam logic [ARB_W-1:0] ARB_CTRL = ARB_W'(CTX_PER_PORT);
 
-  if (WINDOW_BEATS != 2 ** ENTRY_W || WINDOW_BEATS > BEATS_PER_SLOT) begin : g_window_check
-    $error("inr_egress_port: WINDOW_BEATS must be a power of two up to BEATS_PER_SLOT");
+  if (WINDOW_BEATS != 2 ** ENTRY_W || WINDOW_BEATS < BANKS || WINDOW_BEATS > BEATS_PER_SLOT)
+  begin : g_window_check
+    $error("inr_egress_port: WINDOW_BEATS must be a power of two from BANKS to BEATS_PER_SLOT");
   end
 
   // ============================================================================
@@ -244,9 +245,7 @@ module inr_egress_port
   // ============================================================================
 
   // Entry e holds the beat of the window [next, next + WINDOW_BEATS) whose
-  // low bits equal e. The data are one flop vector, because several banks
-  // write entries in one cycle and a RAM could not take it.
-  lanes_t       [WINDOW_BEATS-1:0] entry_data_r;
+  // low bits equal e
   entry_state_e                    entry_state_r    [WINDOW_BEATS];
   logic                            entry_poison_r   [WINDOW_BEATS];
   logic         [BEAT_COUNT_W-1:0] entry_beat       [WINDOW_BEATS];
@@ -541,10 +540,9 @@ module inr_egress_port
   // ============================================================================
 
   for (genvar entry = 0; entry < WINDOW_BEATS; entry++) begin : g_entry
-    logic   [       BANKS-1:0] evt_hit;
-    lanes_t                    evt_data;
-    logic                      evt_poison;
-    logic   [BEAT_COUNT_W-1:0] next_beat;
+    logic [       BANKS-1:0] evt_hit;
+    logic                    evt_poison;
+    logic [BEAT_COUNT_W-1:0] next_beat;
 
     assign next_beat = {entry_upper_r[entry] + 1'b1, ENTRY_W'(entry)};
 
@@ -562,12 +560,10 @@ module inr_egress_port
     end
 
     always_comb begin
-      evt_data   = '0;
       evt_poison = 1'b0;
       for (int bank = 0; bank < BANKS; bank++) begin
         evt_hit[bank] = evt_window[bank] && evt_entry[bank] == ENTRY_W'(entry);
         if (evt_hit[bank]) begin
-          evt_data   = evt_data | i_evt[bank].data;
           evt_poison = evt_poison | i_evt[bank].poison;
         end
       end
@@ -590,13 +586,40 @@ module inr_egress_port
     end
 
     always_ff @(posedge i_clk) begin
-      if (evt_write[entry]) begin
-        entry_data_r[entry]   <= evt_data;
-        entry_poison_r[entry] <= evt_poison;
-      end else if (rsp_write[entry]) begin
-        entry_data_r[entry]   <= rsp.data;
-        entry_poison_r[entry] <= rsp.poison;
-      end
+      if (evt_write[entry]) entry_poison_r[entry] <= evt_poison;
+      else if (rsp_write[entry]) entry_poison_r[entry] <= rsp.poison;
+    end
+  end
+
+  // ============================================================================
+  // Window data
+  // ============================================================================
+
+  // The data of an entry are kept at a place that takes the upper entry bits
+  // and, as its low bits, the bank of the beat. Every beat of one place then
+  // comes from one bank, as an event or a read-back response, so a place
+  // needs no select among the banks. The data are one flop vector, because
+  // several banks write in one cycle and a RAM could not take it.
+  lanes_t [WINDOW_BEATS-1:0] place_data_r;
+  logic   [  BANK_SEL_W-1:0] head_bank;
+  logic   [     ENTRY_W-1:0] head_place;
+
+  assign head_bank  = bank_of(act_req.slot, BEAT_IDX_W'(next_r));
+  assign head_place = ENTRY_W'(head >> BANK_SEL_W << BANK_SEL_W) | ENTRY_W'(head_bank);
+
+  for (genvar place = 0; place < WINDOW_BEATS; place++) begin : g_place
+    localparam int Bank = place % BANKS;
+    localparam int Upper = place / BANKS;
+
+    logic evt_place;
+    logic rsp_place;
+
+    assign evt_place = evt_window[Bank] && (evt_entry[Bank] >> BANK_SEL_W) == ENTRY_W'(Upper);
+    assign rsp_place = rsp_window && rsp_hit[Bank] && (rsp_entry >> BANK_SEL_W) == ENTRY_W'(Upper);
+
+    always_ff @(posedge i_clk) begin
+      if (evt_place) place_data_r[place] <= i_evt[Bank].data;
+      else if (rsp_place) place_data_r[place] <= i_rsp[Bank].data;
     end
   end
 
@@ -640,7 +663,7 @@ module inr_egress_port
       else if (next_r == '0) s1_token_r <= TOKEN_FIRST;
       else s1_token_r <= TOKEN_MID;
     end
-    if (data_issue) s1_data_r <= entry_data_r[head];
+    if (data_issue) s1_data_r <= place_data_r[head_place];
 
     if (ctrl_issue) begin
       pkt_hdr_r   <= i_ctrl.hdr;
@@ -855,6 +878,21 @@ module inr_egress_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {data_issue, flush_issue, ctrl_issue}
   ));
+
+  // Each bank must deliver only the beats that it holds, or a beat would
+  // land at the place of another entry
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
+    a_evt_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_window[bank] |-> bank_of(
+        act_req.slot, i_evt[bank].beat
+    ) == BANK_SEL_W'(bank));
+
+    a_rsp_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rsp_window && rsp_hit[bank] |-> bank_of(
+        act_req.slot, rsp.beat
+    ) == BANK_SEL_W'(bank));
+  end
 
   a_window_events_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
