@@ -239,7 +239,10 @@ to nearest even in two cycles. A narrow result is right-aligned in its lane.
 The canonical NaNs are 0x7FC0 (BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E
 (E5M2). A finite FP8 value beyond the format's range saturates with the
 saturated and inexact flags, and an infinity narrowed to E4M3 gives 448 with
-the saturated flag. The egress does not use the narrowing lanes yet.
+the saturated flag. A lane checks the range from the exponent and the leading
+fraction bits of its input, and takes the sticky bit as an OR under a mask of
+the shift, so a lane whose data output is left open synthesizes to the logic
+of its flags alone.
 
 Event Pipeline
 ==============
@@ -400,6 +403,19 @@ per port, and reads back the beats that it missed. A root multicast waits
 until every beat is final and then reads the result back. Send-done reports
 go to the event pipeline through a 16-entry queue.
 
+Beat window
+-----------
+
+Entry e of the window holds the beat of the window whose low three bits are
+e. The data of an entry are kept at a place whose upper bit is that of the
+entry and whose low two bits are the bank of the beat, (slot + beat) mod 4.
+Every beat of one place therefore comes from one bank, as a final-beat event
+or as a read-back response, and a place selects only between the event and
+the response of its own bank, with the event first. The state, poison and
+beat number of an entry stay indexed by entry, and the read at the head adds
+the slot to find the place. The assertions a_evt_bank and a_rsp_bank check
+that each bank delivers only the beats that it holds.
+
 Packing
 -------
 
@@ -458,10 +474,13 @@ Replay             Group type    The flags of the request
 
 The header of a root multicast leaves with its first output beat, so the
 narrowing flags are gathered while it waits for its beats. Final-beat events
-and probe responses of a waiting root multicast in a narrow type are narrowed
-by one of eight flag units (``inr_egress_flags``, one per bank for events and
-one per bank for responses), with the lanes past the element count zeroed.
-Their flags reach the context two cycles later, and the context is not
+and probe responses of a waiting root multicast in a narrow type pass through
+one of eight flag units (``inr_egress_flags``, one per bank for events and one
+per bank for responses). A flag unit holds 32 narrowing lanes whose data
+outputs are left open, so only the logic of their flags is built, and it
+masks the flags of the lanes past the element count. A lane of zeros would
+raise no flag, so the flags are those of narrowing the beat with those lanes
+zeroed. They reach the context two cycles later, and the context is not
 eligible while flags for it are in flight. The send-done of a root multicast
 carries the same flags, so a later replay repeats them. A RESULT received in
 a narrow type is widened exactly at the ingress, so narrowing it again gives
@@ -489,8 +508,9 @@ unpacked arrays over 4,096 bits to memory macros.
 Array                       Count  Size (bits)   Reason
 ==========================  =====  ============  ============================================
 Beat window                 4      8 x 1,024     Written by four banks and a response in one
-                                                 cycle. Eight beats cover the read-back
-                                                 round trip at one beat per cycle
+                                                 cycle, each place by one bank. Eight beats
+                                                 cover the read-back round trip at one beat
+                                                 per cycle
 Output queue                4      4 x 1,221     Room for the beats of S1, both narrowing
                                                  stages and one leaving
 Final-beat events           1      4 x 1,047     One registered event per bank
