@@ -613,13 +613,20 @@ module inr_egress_port
 
     logic evt_place;
     logic rsp_place;
+    logic rsp_take;
+    logic hold;
 
     assign evt_place = evt_window[Bank] && (evt_entry[Bank] >> BANK_SEL_W) == ENTRY_W'(Upper);
     assign rsp_place = rsp_window && rsp_hit[Bank] && (rsp_entry >> BANK_SEL_W) == ENTRY_W'(Upper);
+    assign rsp_take  = rsp_place && !evt_place;
+    assign hold      = !evt_place && !rsp_place;
 
+    // One-hot AND-OR with the hold term, not a flop enable, because the
+    // library has no enable flop and an enable costs two cells a bit
     always_ff @(posedge i_clk) begin
-      if (evt_place) place_data_r[place] <= i_evt[Bank].data;
-      else if (rsp_place) place_data_r[place] <= i_rsp[Bank].data;
+      place_data_r[place] <= {LANES * LANE_W{evt_place}} & i_evt[Bank].data |
+          {LANES * LANE_W{rsp_take}} & i_rsp[Bank].data |
+          {LANES * LANE_W{hold}} & place_data_r[place];
     end
   end
 
