@@ -406,12 +406,14 @@ go to the event pipeline through a 16-entry queue.
 Beat window
 -----------
 
-Entry e of the window holds the beat of the window whose low three bits are
-e. The data of an entry are kept at a place whose upper bit is that of the
-entry and whose low two bits are the bank of the beat, (slot + beat) mod 4.
-Every beat of one place therefore comes from one bank, as a final-beat event
-or as a read-back response, and a place selects only between the event and
-the response of its own bank, with the event first. The state, poison and
+Entry e of the window holds the beat of the window whose low three bits are e.
+The data of an entry are kept at a place whose upper bit is that of the entry
+and whose low two bits are the bank of the beat, (slot + beat) mod 4. Every
+beat of one place therefore comes from one bank, as a final-beat event or as a
+read-back response, and a place selects only between the event and the
+response of its own bank, with the event first. The select is a one-hot AND-OR
+that includes the held value, because the ASAP7 library has no flop with an
+enable and an enable would cost two more cells a bit. The state, poison and
 beat number of an entry stay indexed by entry, and the read at the head adds
 the slot to find the place. The assertions a_evt_bank and a_rsp_bank check
 that each bank delivers only the beats that it holds.
