@@ -59,10 +59,10 @@ below.
   parent's retransmit requests, NACKs and ABORTs.
 - Uncorrectable memory errors abort the open operation or poison the retained
   slot, with every poison event kept in a pending bit per slot.
-- Send contexts with a pending-send queue, read-back, control packets, early
-  final-beat events kept per slot.
-- Timer wheels, the fault queue, 25 event counters and the AXI4-Lite register
-  file, with a C register header in `sw/inr_regs.h`.
+- Eight send contexts with a 576-entry pending-send queue, in which up to 64
+  replays and resends wait for a context, read-back, control packets, early
+  final-beat events kept per slot. An upward resend that reads back the
+  parent's stored RESULT ends with the discard flag.
 
 ## Documents
 
@@ -102,31 +102,56 @@ always ready, averaged over 20,000 cycles.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,167 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,176 | `make test TESTCASE=test_throughput` |
-| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,563 | `make test TESTCASE=test_throughput` |
+| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,171 | `make test TESTCASE=test_throughput` |
+| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test TESTCASE=test_throughput` |
 | FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,696 | `make test TESTCASE=test_throughput_nonroot` |
 | Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 34 | `make test TESTCASE=test_latency` |
-| Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 1,994 of 2,000 (99.70%) completed, 1 reported abort, 5 neither (missed, see known issues) | `make test TESTCASE=test_loss_recovery SEED=11` |
+| Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
 | Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar` |
 | Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar` |
 | Bank, four beats per word in lockstep | one beat per cycle | 1.000 | `make test BENCH=bank` |
 
-Synthesis figures were measured before placement at the slow corner with a
-1,739 ps clock, data pins only, on the units as they stood during this
-release's work. inr_bank was synthesized before its word-valid mask was
-rewritten for the front end's unroll limit, a change of form only, and the
-others before the last merges. Each unit is reported with its setup slack
-against the target of no negative slack at 575 MHz.
+The full design at 512 slots was synthesized and timed by `make synth` on
+the tree at the start of this release's work, before the pending-send queue,
+resend and egress changes below. Synthesis took 3 hours 9 minutes and the
+timing report 8 minutes on a shared 8-core machine. The result is 2,220,283
+cells with 2,796 RAM macros. Timed before placement at the slow corner with a
+1,739 ps clock, data pins only, the worst setup slack is -6,261.9 ps and the
+worst hold slack +47.7 ps, so the design does not yet meet 575 MHz (see known
+issues). The cells of each unit are listed in the following table.
+
+| Unit in `make synth` | Instances | Cells | RAM macros |
+|---|---|---|---|
+| inr_egress | 1 | 778,609 | 12 |
+| inr_bank | 4 | 596,841 | 2,524 |
+| inr_alu | 4 | 347,239 | 0 |
+| inr_ingress | 4 | 279,643 | 184 |
+| inr_xbar | 1 | 98,869 | 0 |
+| inr_slot | 1 | 38,737 | 16 |
+| inr_retx | 1 | 26,148 | 20 |
+| inr_fault | 1 | 22,032 | 0 |
+| inr_track | 1 | 21,500 | 8 |
+| inr_ctx | 1 | 8,281 | 32 |
+| inr_csr | 1 | 2,375 | 0 |
+
+Units synthesized alone have 30% of the clock as input and output delay. The
+figures below were measured on the same tree, except inr_egress, which was
+measured during this release's egress changes, before the beat window was
+written as a one-hot select.
 
 | Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Worst setup slack |
 |---|---|---|---|
-| inr_bank, 64 slots | 41,524 | 99 | +204.1 ps (BC +590.2 ps, hold +37.0 ps at WC) |
-| inr_xbar | 98,638 | 0 | +902.2 ps |
-| inr_ingress | 69,720 | 46 | +266.9 ps |
-| inr_track, 512 slots | 21,579 | 8 | +311.8 ps |
-| inr_ctx | 8,258 | 32 | +77.9 ps |
+| inr_bank, 64 slots | 41,450 | 99 | -153.3 ps |
+| inr_xbar | 95,183 | 0 | +881.5 ps |
+| inr_ingress | 69,546 | 46 | +318.0 ps |
+| inr_slot | 38,412 | 16 | +278.6 ps |
+| inr_retx | 25,595 | 20 | +679.7 ps |
+| inr_fault | 22,227 | 0 | +408.9 ps |
+| inr_track, 512 slots | 21,728 | 8 | +276.1 ps |
+| inr_ctx | 8,307 | 32 | +77.9 ps |
+| inr_csr | 2,350 | 0 | +961.4 ps |
 | inr_alu, 4 lanes | 11,098 | 0 | +480.7 ps |
-| inr_egress, flop-array limit raised to 8,192 bits | 463,709 | 12 | +419.9 ps |
+| inr_egress | 615,753 | 12 | +418.5 ps |
 
 Each unit has its own bench under `dv/`: `alu`, `bank`, `ingress`, `xbar`,
 `egress`, `pipe` (inr_ctx, inr_slot and inr_track together), `retx`, `fault`
@@ -162,12 +187,14 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| `top::test_loss_recovery` | 99.70% of the operations complete in the network (target 99.5%), but 5 of the other 6 end without a reported abort. A replay that finds both send contexts of its port busy, and the pending-send queue not empty, is dropped, and a child that lost its result can lose all three of its replays and give up. The engine counts the drops in SEND_DROPPED but reports no abort. A replay that finds the queue empty now waits in it, which did not close the gap |
-| Full-design synthesis | `make synth` on the full design at 512 slots did not finish in the time of this release. It passed elaboration and was in technology mapping of the banks after about 50 minutes, so no full-design cell count or timing is reported, and the units are reported one by one in the results |
-| Layout | `make pnr` runs one unit through the stock flow. No unit was laid out on this release. inr_csr routed with positive setup and hold slack at WC and BC and no DRC on an earlier release. A layout of inr_fault was started on this release and stopped in detailed routing to free memory |
+| Recovery at other seeds | `make test TESTCASE=test_loss_recovery SEED=2024` completes 1,999 of 2,000 operations (99.95%), and the other ends neither way: one child of group 503 gave up after its retries while the others got the result. The cause has not been analysed. Seeds 1, 11 and 1797813793 complete 2,000 of 2,000 |
+| Full-design timing | `make synth` on the full design (on the tree at the start of this release's work) fails setup at WC by up to 6,261.9 ps before placement. The worst paths start at registers with hundreds of loads that synthesis leaves unbuffered: the bank's in-flight table (`flight`, 614 loads, 4,988 ps on its own output) into its collision compare, and the bank's final-beat outputs (`o_final`) into the egress's event intake, context match and narrowing registers, 15 to 19 levels. No RTL change has been tried on these paths yet |
+| inr_bank timing | `make synth UNIT=inr_bank` at 64 slots fails setup by 153.3 ps. `i_rd_valid` and `i_beat_valid` use 1,371 and 1,346 ps of the cycle to reach `alloc_index_r`, and `i_rd_valid` comes from the egress's read arbiter without a register |
+| Layout | `make pnr UNIT=inr_bank` at 64 slots reached global routing with 99 macros, a 4 um halo and 35% utilization. After clock tree synthesis it had no negative setup slack (WC +157.0 ps) or hold slack (BC +0.02 ps) on placement parasitics, with 2,855 hold buffers, because the macro clock pins see the clock 200 to 300 ps after the registers. Global routing needed extra iterations for overflow and was stopped, so there is no routed timing or DRC count. inr_csr routed with positive slack and no DRC on an earlier release |
+| Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Macro read-during-write | The register-file Liberty views state no rule for a read and a write of one row at the same edge. The simulation models return the old contents, which the accumulator words, the group context, slot track and slot return tables and both deadline wheels rely on |
 | Macro output between reads | The simulation models hold `rdata_out` while `ren_in` is low, which the Liberty views do not state. The wrapper relies on it |
-| Egress area | inr_egress synthesizes to 463,709 cells before placement (`make synth UNIT=inr_egress`, with the flop-array limit raised to 8,192 bits), about four times the crossbar, most of it the beat windows and the twelve 32-lane narrowing units |
+| Egress area | inr_egress synthesized to 615,753 cells (`make synth UNIT=inr_egress`) before its beat window was written as a one-hot select, about 86,000 of them flops, and is not yet resynthesized. A Yosys estimate mapped to ASAP7 puts the one-hot write at about 91,000 fewer cells. The output queues and the registered events and responses still use flop enables, which ASAP7 builds from two extra cells a bit |
 | Coverage and formal | Not yet built. cocotb-coverage is not installed, because no test defines cover points |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
