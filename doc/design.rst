@@ -109,7 +109,7 @@ Random start offsets                     3.737 beats/cycle
 Both clear the 2.72 beats per cycle that the throughput target needs. One
 queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
 same bench, about 5% more, for four times the queue registers, and was
-dropped. The crossbar synthesizes to 98,638 cells, with 902 ps of setup
+dropped. The crossbar synthesizes to 95,183 cells, with 881 ps of setup
 slack at the slow corner before placement (make synth UNIT=inr_xbar).
 
 Bank
@@ -185,21 +185,12 @@ The bank bench drives the lockstep pattern, four beats per word on
 consecutive cycles, at full rate. It measured 512 beats in 512 cycles with
 the collision queue at most 6 of 16 entries full (make test BENCH=bank).
 
-A bank of 64 slots synthesizes to 41,524 cells and 99 macros. Its slack
-before placement at a 1,739 ps clock is listed in the following table (make
-synth UNIT=inr_bank for the slow corner, the fast corner read from the same
-netlist).
-
-======  ==========  ========
-Corner  Setup       Hold
-======  ==========  ========
-WC      +204.1 ps   +37.0 ps
-BC      +590.2 ps   +8.0 ps
-======  ==========  ========
-
-The worst setup path at the slow corner starts at a flop of the pipeline
-record that drives 80 loads. Before placement these are unbuffered and take
-716 ps of the path's 1,527 ps.
+A bank of 64 slots synthesizes to 41,450 cells and 99 macros (make synth
+UNIT=inr_bank). Before placement at a 1,739 ps clock it fails setup at the
+slow corner by 153.3 ps, on the valid inputs from the crossbar and the
+egress read arbiter that reach the beat-buffer allocation. In the full design
+the worst bank paths start at the in-flight table and the final-beat outputs,
+which drive hundreds of loads that synthesis leaves unbuffered.
 
 Read-back and errors
 --------------------
