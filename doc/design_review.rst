@@ -247,3 +247,23 @@ bench and test, or the run, that covers the finding, in the form
      - Low
      - The specification gives a result multicast the RESULT's own flags.
      - ``top::test_wide_result_narrowed``
+   * - 28
+     - A replay waits only in an empty pending-send queue. Under 1% result
+       loss a child that lost its result has every replay dropped behind
+       busy contexts, gives up, and the operation ends with no result and
+       no abort at that child.
+     - High
+     - Up to 64 replays and resends wait in the queue, which has room for
+       576 entries. The per-slot count of outstanding sends is widened to
+       seven bits for them.
+     - ``top::test_loss_recovery``, ``top::test_replay_burst_stalled``,
+       ``top::test_replay_waiting_limit``, ``egress::test_retry_queue_limit``
+   * - 29
+     - An upward resend waits for a context while the parent's RESULT is
+       stored into the same slot. The RESULT's final-beat events match the
+       resend's context by slot and generation, and the resend carries
+       part of the result upward.
+     - High
+     - Resend contexts take no final-beat events and read every beat back.
+       A resend that reads back a stored beat ends with the discard flag.
+     - ``egress::test_resend_stored``, ``top::test_resend_waits_for_result``
