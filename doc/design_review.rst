@@ -14,7 +14,8 @@ budgets. Findings 11 to 16 came from a second reading of the plan, and
 findings 17 to 20 from the Murphi model of the retransmission protocol.
 Findings 21 to 27 came from the pipeline model, from the top-level tests of
 retransmission, formats and faults, and from reading the changes of this
-release against the specification. Each
+release against the specification. Findings 28 and 29 came from the
+loss-recovery test, the second at a seed other than the bench's own. Each
 finding was shown with a failing case. The fix is part of
 the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
