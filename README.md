@@ -104,7 +104,7 @@ always ready, averaged over 20,000 cycles.
 | FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,167 | `make test TESTCASE=test_throughput` |
 | FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,171 | `make test TESTCASE=test_throughput` |
 | BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,696 | `make test TESTCASE=test_throughput_nonroot` |
+| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,781 | `make test TESTCASE=test_throughput_nonroot` |
 | Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 34 | `make test TESTCASE=test_latency` |
 | Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
 | Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar` |
@@ -162,20 +162,25 @@ lint` runs Verilator `-Wall` and slang on the full design and on every unit,
 with the waivers in `rtl/inr_lint.vlt`, and `make elab` checks the whole
 design in Yosys for latches, combinational loops, undriven and multiply
 driven nets. `make mutants` applies each row of `dv/mutants/mutants.tsv` (34
-deliberate test bugs) to a copy of the tree and runs its named test. In the run of `.ci/run` on this release, 33 of the 34
-were killed and m05 was proved equivalent by eqy, with the outcome of each row
-recorded in the table.
+deliberate test bugs) to a copy of the tree, seeded from its bench's build,
+and runs its named test. In the last run, 33 of the 34 were killed and m05
+was proved equivalent by eqy, with the outcome of each row recorded in the
+table.
 
-`.ci/run` took about 20 minutes on an 8-core machine for this release: `make
-lint` 37 s, `make elab` 96 s, `make test` 386 s (185 tests passed and
-`top::test_loss_recovery` failed as listed) and `make mutants` 612 s, each on
-eight jobs. A run limited to two cores was not made on the final tree. On an
-earlier tree of this release, `make test` limited to two cores took 13
-minutes, and the mutants are estimated from their CPU time at about 40
-minutes on two cores.
+`.ci/run` runs `make elab` beside lint and the tests. On a clean clone of
+this release on an 8-core machine it took 923 s: `make lint` 43 s, `make
+elab` 141 s (in parallel), `make test` 686 s (196 tests passed, none
+failed) and `make mutants` 187 s. In that run m38 survived, because random
+traffic no longer drops a send, so its row now names
+`egress::test_retry_queue_limit`, and `make mutants` run again on the same
+clone killed 33 and proved m05 equivalent in 234 s. A run limited to two
+cores (`taskset -c 0,1`, two jobs) took 59.8 minutes on an earlier tree of
+this release, on a machine shared with other jobs, before the top-level
+build hold and the parallel eqy proof were added.
 
 Not run for this release: coverage and formal proofs, which are not built
-yet, and the layout flow (`make pnr`), which is outside the per-landing CI.
+yet. The layout flow (`make pnr`), which is outside the per-landing CI, was
+run on inr_bank only and stopped in global routing (see known issues).
 `make model` ran both Murphi models to completion on an earlier release, with
 the figures in `model/README.rst`.
 
