@@ -340,6 +340,26 @@ class Inr:
             await self.wait_transfer(transfer, timeout)
         return transfer
 
+    async def send_apart(self, plan: list, name: str = "") -> list:
+        """Packets whose first beats are accepted the given cycles apart, from (offset, ingress, frame)."""
+        transfers = [(offset, self.queue(ingress, frame, hold=True)) for offset, ingress, frame in plan]
+        start = self.cycle + 4 - min(0, min(offset for offset, _ in transfers))
+
+        def release(cycle):
+            for offset, transfer in transfers:
+                if cycle == start + offset - 1:
+                    transfer.hold_first = False
+        self.cycle_hooks.append(release)
+        for _, transfer in transfers:
+            await self.wait_transfer(transfer)
+        self.cycle_hooks.remove(release)
+        first = transfers[0][1].start_cycle - transfers[0][0]
+        spacing = [transfer.start_cycle - first for _, transfer in transfers]
+        planned = [offset for offset, _ in transfers]
+        prefix = f"{name}: " if name else ""
+        assert spacing == planned, f"{prefix}first beats accepted at {spacing}, planned {planned}"
+        return [transfer for _, transfer in transfers]
+
     async def wait_transfer(self, transfer, timeout: int = 20_000):
         try:
             await with_timeout(transfer.finished.wait(), timeout * CLOCK_PERIOD_PS, "ps")

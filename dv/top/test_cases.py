@@ -57,25 +57,8 @@ class Case:
 
     async def timed(self, steps):
         """Contributions whose first beats are accepted the given cycles apart."""
-        inr = self.inr
-        transfers = []
-        for at, port, seq, poisoned in steps:
-            transfers.append((at, inr.queue(slice_of(port), self.frame(port, seq, poisoned), hold=True)))
-        start = inr.cycle + 4
-
-        def release(cycle):
-            for at, transfer in transfers:
-                if cycle == start + at - 1:
-                    transfer.hold_first = False
-        inr.cycle_hooks.append(release)
-        for _, transfer in transfers:
-            await inr.wait_transfer(transfer)
-        inr.cycle_hooks.remove(release)
-        first = transfers[0][1].start_cycle - transfers[0][0]
-        spacing = [transfer.start_cycle - first for _, transfer in transfers]
-        assert spacing == [at for at, _ in transfers], \
-            f"{self.name}: first beats accepted at {spacing}, planned {[at for at, _ in transfers]}"
-        return [transfer for _, transfer in transfers]
+        plan = [(at, slice_of(port), self.frame(port, seq, poisoned)) for at, port, seq, poisoned in steps]
+        return await self.inr.send_apart(plan, self.name)
 
     async def answer(self, seq):
         """Close an operation in UPWAIT with the parent's RESULT."""

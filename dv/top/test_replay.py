@@ -59,26 +59,6 @@ def peak_unsent(transfers: list, packets: list) -> int:
     return peak
 
 
-async def released_at(inr: Inr, plan: list) -> list:
-    """Packets whose first beats are accepted the given cycles apart, as (offset, ingress, frame)."""
-    transfers = [(offset, inr.queue(ingress, frame, hold=True)) for offset, ingress, frame in plan]
-    start = inr.cycle + 4 - min(offset for offset, _, _ in plan)
-
-    def release(cycle):
-        for offset, transfer in transfers:
-            if cycle == start + offset - 1:
-                transfer.hold_first = False
-    inr.cycle_hooks.append(release)
-    for _, transfer in transfers:
-        await inr.wait_transfer(transfer)
-    inr.cycle_hooks.remove(release)
-    first = transfers[0][1].start_cycle - transfers[0][0]
-    spacing = [transfer.start_cycle - first for _, transfer in transfers]
-    assert spacing == [offset for offset, _ in transfers], \
-        f"first beats accepted at {spacing}, planned {[offset for offset, _ in transfers]}"
-    return [transfer for _, transfer in transfers]
-
-
 # ------------------------------------------------------------------------------
 # Bursts below the waiting limit
 # ------------------------------------------------------------------------------
@@ -481,8 +461,8 @@ async def test_duplicate_crosses_parent_result(dut):
                         direction=Direction.DOWN, group=260, seq=seq, rank=0, count=len(partial))
         result = build_frame(header, to_bytes(partial, DType.FP32))
         duplicate = inr.contribution_frame(children[0], 260, seq, data[children[0]])
-        transfers = await released_at(inr, [(0, slice_of(parent), result),
-                                            (offset, slice_of(children[0]), duplicate)])
+        transfers = await inr.send_apart([(0, slice_of(parent), result),
+                                           (offset, slice_of(children[0]), duplicate)])
         assert transfers[0].outcome.action == "stored", transfers[0].outcome
         outcomes[offset] = transfers[1].outcome.action
         await inr.wait_multicast(260, seq)
