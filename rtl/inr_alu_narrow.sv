@@ -10,6 +10,7 @@ module inr_alu_narrow
     input  logic                           i_valid,
     input  dtype_e                         i_dtype,
     input  logic   [LANES-1:0][LANE_W-1:0] i_data,
+    input  logic   [LANES-1:0]             i_lanes,
     output logic                           o_valid,
     output logic   [LANES-1:0][LANE_W-1:0] o_data,
     output flags_t                         o_flags
@@ -50,13 +51,20 @@ module inr_alu_narrow
   // Flags
   // ============================================================================
 
-  flags_t flags_any;
-  flags_t flags_r;
+  // Lanes past the element count raise no flag. Their flags are masked
+  // rather than their data zeroed, which keeps a mux off the data path.
+  logic   [LANES-1:0] lanes_r;
+  flags_t             flags_any;
+  flags_t             flags_r;
+
+  always_ff @(posedge i_clk) begin
+    lanes_r <= i_lanes;
+  end
 
   always_comb begin
     flags_any = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      flags_any = flags_any | lane_flags[lane];
+      if (lanes_r[lane]) flags_any = flags_any | lane_flags[lane];
     end
   end
 

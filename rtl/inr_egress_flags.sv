@@ -26,42 +26,20 @@ module inr_egress_flags
   // Narrowing
   // ============================================================================
 
-  // Only the flags of the lanes are read, so synthesis keeps none of their
-  // data path. Lanes past the element count would raise no flag as zeros,
-  // so their flags are masked instead of their data.
-  flags_t [LANES-1:0] lane_flags;
-  logic   [LANES-1:0] lanes_r;
-  flags_t             flags_any;
-  flags_t             flags_r;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    /* verilator lint_off PINCONNECTEMPTY */
-    inr_alu_narrow_lane u_lane (
-        .i_clk  (i_clk),
-        .i_dtype(i_dtype),
-        .i_data (i_data[lane]),
-        .o_data (),
-        .o_flags(lane_flags[lane])
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-  end
-
-  always_ff @(posedge i_clk) begin
-    lanes_r <= i_lanes;
-  end
-
-  always_comb begin
-    flags_any = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lanes_r[lane]) flags_any = flags_any | lane_flags[lane];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    flags_r <= flags_any;
-  end
-
-  assign o_flags = flags_r;
+  // Only the flags are read, so synthesis keeps none of the data path
+  /* verilator lint_off PINCONNECTEMPTY */
+  inr_alu_narrow u_narrow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_dtype(i_dtype),
+      .i_data (i_data),
+      .i_lanes(i_lanes),
+      .o_valid(),
+      .o_data (),
+      .o_flags(o_flags)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ============================================================================
   // Context match

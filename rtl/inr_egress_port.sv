@@ -719,6 +719,7 @@ module inr_egress_port
       .i_valid(s1_valid_r && s1_narrow_r),
       .i_dtype(pkt_dtype_r),
       .i_data (s1_data_r),
+      .i_lanes('1),
       .o_valid(narrow_out_valid),
       .o_data (narrow_data),
       .o_flags()

@@ -48,6 +48,7 @@ module tb_alu
       .i_valid(i_narrow_valid),
       .i_dtype(i_narrow_dtype),
       .i_data (i_narrow_data),
+      .i_lanes('1),
       .o_valid(o_narrow_valid),
       .o_data (o_narrow_data),
       .o_flags(o_narrow_flags)
