@@ -27,8 +27,14 @@ inr_csr           1      AXI4-Lite register file and group commands
 ================  =====  ==============================================================
 
 All RAMs are instances of ``inr_ram_1r1w``, a two-port wrapper with a
-registered read whose behavioral model returns the old contents on a read of
-the address written in the same cycle. Flop FIFOs are instances of
+registered read. Its rule is the same whether it is built from flops or from
+register-file macros: the read data is defined only in the cycle after a read,
+and a read of the address written in the same cycle returns undefined data.
+The macros' Liberty views state nothing stronger, so the project's models of
+the macros return unknown data in both cases (fresh random bits under
+Verilator). A unit that reads a word while it may be written takes the new
+value through a bypass of its own, and a unit that needs read data for longer
+than one cycle keeps it in a register. Flop FIFOs are instances of
 ``inr_fifo``. Types shared by units are in ``inr_pkg``. Each unit that needs
 types of its own has a package beside it (``inr_bank_pkg``,
 ``inr_ingress_pkg``, ``inr_egress_pkg``, ``inr_pipe_pkg``, ``inr_retx_pkg``).
@@ -51,6 +57,8 @@ last[1]        Closes the operation
 slot, gen      Accumulator slot and its generation
 beat           Beat index within the slot, 0 to 31
 op, is_int     Operator and accumulation type
+dtype          Group's type, in which a final word's narrowing flags are
+               computed
 store          Overwrite (RESULT) instead of merge
 child_count    Number of children whose merges make a word final
 poison         Padding of a truncated packet

@@ -230,6 +230,7 @@ module inr_ingress_release
     issue_meta.beat        = beat_r;
     issue_meta.op          = cur_desc_r.op;
     issue_meta.is_int      = is_int_type(cur_desc_r.dtype);
+    issue_meta.dtype       = cur_dec_r.dtype;
     issue_meta.store       = cur_dec_r.action == DEC_STORE;
     issue_meta.child_count = cur_dec_r.child_count;
     issue_meta.poison      = issue_pad || |(i_head_meta.missing & chunk_quarters);

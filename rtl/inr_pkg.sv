@@ -172,6 +172,7 @@ package inr_pkg;
     slot_t        slot;
     gen_t         gen;
     child_count_t child_count;
+    dtype_e       dtype;
   } decision_t;
 
   // ============================================================================
@@ -186,6 +187,7 @@ package inr_pkg;
     beat_idx_t             beat;
     op_e                   op;
     logic                  is_int;
+    dtype_e                dtype;
     logic                  store;
     child_count_t          child_count;
     logic                  poison;

@@ -62,8 +62,9 @@ module inr_ram_1r1w #(
     // Flop array
     // ==========================================================================
 
-    // A read of the address written in the same cycle returns the old
-    // contents, as the macros do
+    // Port rule, alike for flops and macros: read data is defined only in
+    // the cycle after a read, and a read of the address written in the same
+    // cycle is undefined. Flops happen to give the old contents and hold them.
     logic [WIDTH-1:0] mem_r[DEPTH];
 
     always_ff @(posedge i_clk) begin
@@ -155,13 +156,13 @@ module inr_ram_1r1w #(
       end
     end
 
-    // Row select of the read in flight. The macro outputs hold between reads,
-    // so the select holds with them.
+    // Row select of the read in flight. Data is defined only in the cycle
+    // after a read, so the select loads without an enable.
     if (TILE_ROWS > 1) begin : g_row_mux
       logic [ROW_W-1:0] rd_row_r;
 
       always_ff @(posedge i_clk) begin
-        if (i_rd_en) rd_row_r <= rd_row;
+        rd_row_r <= rd_row;
       end
 
       assign o_rd_data = WIDTH'(rd_data[rd_row_r]);

@@ -416,7 +416,8 @@ module inr_track_decide
                     action: DEC_STORE,
                     slot: slot,
                     gen: track.gen,
-                    child_count: group_context.child_count
+                    child_count: group_context.child_count,
+                    dtype: group_context.dtype
                 };
                 out.send_valid = 1'b1;
                 out.send.kind = SEND_RESULT_MCAST;
@@ -687,7 +688,8 @@ module inr_track_decide
           action: DEC_MERGE,
           slot: next_context.entries[index].slot,
           gen: next_track.gen,
-          child_count: group_context.child_count
+          child_count: group_context.child_count,
+          dtype: group_context.dtype
       };
       next_track.bitmap[incoming.rank] = 1'b1;
       next_track.arrived = next_track.arrived + 1'b1;

@@ -27,7 +27,7 @@ QUIET_NAN = 0x7FC0_0000
 
 # Packed layouts, most significant field first
 BEAT_META = [
-    ("slot", 9), ("gen", 4), ("beat", 5), ("op", 2), ("is_int", 1), ("store", 1),
+    ("slot", 9), ("gen", 4), ("beat", 5), ("op", 2), ("is_int", 1), ("dtype", 3), ("store", 1),
     ("child_count", 7), ("poison", 1), ("strb", 1), ("stai", 5), ("endi", 5), ("last", 2),
 ]
 FINAL_EVT = [("slot", 9), ("gen", 4), ("beat", 5), ("poison", 1), ("flags", 4), ("data", 1024)]

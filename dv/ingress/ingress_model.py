@@ -84,14 +84,14 @@ class Packed:
 HDR_T = Packed(
     ("opcode", 8), ("down", 1), ("dtype", 3), ("op", 2), ("group", 10), ("seq", 16),
     ("rank", 6), ("flags", 4), ("elem_count", 11), ("nack_reason", 8))
-DECISION_T = Packed(("action", 2), ("slot", 9), ("gen", 4), ("child_count", 7))
+DECISION_T = Packed(("action", 2), ("slot", 9), ("gen", 4), ("child_count", 7), ("dtype", 3))
 FAULT_T = Packed(("kind", 5), ("group", 10), ("seq", 16), ("slot", 9), ("rank", 6))
 SLOT_EVT_T = Packed(("kind", 2), ("slot", 9), ("gen", 4))
 COUNT_T = Packed(
     ("crc", 1), ("length", 1), ("opcode", 1), ("dtype", 1), ("op", 1), ("count", 1),
     ("membership", 1), ("truncated", 1), ("overlength", 1))
 BEAT_META_T = Packed(
-    ("slot", 9), ("gen", 4), ("beat", 5), ("op", 2), ("is_int", 1), ("store", 1),
+    ("slot", 9), ("gen", 4), ("beat", 5), ("op", 2), ("is_int", 1), ("dtype", 3), ("store", 1),
     ("child_count", 7), ("poison", 1), ("strb", 1), ("stai", 5), ("endi", 5), ("last", 2))
 BEAT_DATA_W = LANES * 32
 

@@ -31,7 +31,7 @@ class Layout:
 HDR = Layout(("opcode", 8), ("down", 1), ("dtype", 3), ("op", 2), ("group", 10),
              ("seq", 16), ("rank", 6), ("flags", 4), ("elem_count", 11),
              ("nack_reason", 8))
-DECISION = Layout(("action", 2), ("slot", 9), ("gen", 4), ("child_count", 7))
+DECISION = Layout(("action", 2), ("slot", 9), ("gen", 4), ("child_count", 7), ("dtype", 3))
 SLOT_EVT = Layout(("kind", 2), ("slot", 9), ("gen", 4))
 SLOT_FREE = Layout(("slot", 9), ("gen", 4))
 SEND_REQ = Layout(("kind", 3), ("slot", 9), ("gen", 4), ("group", 10), ("seq", 16),

@@ -16,11 +16,21 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem[64];
 
-  // Read and write are timed from separate edges. With both clocks tied, a
-  // read of the row being written returns its old contents. The output holds
-  // while ren_in is low, which the Liberty view leaves open.
+  // The Liberty view states no value for a read of the row written at the
+  // same edge, nor for the output after an edge without a read. Both give
+  // unknown data here, fresh random bits under two-state simulation.
+  function automatic logic [63:0] unknown();
+`ifdef VERILATOR
+    return {$urandom, $urandom};
+`else
+    return 'x;
+`endif
+  endfunction
+
+  // With both clocks tied to one net, a write at this edge is seen here
   always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (!ren_in || wen_in && waddr_in == raddr_in) rdata_out <= unknown();
+    else rdata_out <= mem[raddr_in];
   end
 
   always_ff @(posedge wclk) begin
