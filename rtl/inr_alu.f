@@ -1,4 +1,5 @@
 inr_pkg.sv
+inr_alu_pkg.sv
 inr_alu_minmax.sv
 inr_alu_fp32_add.sv
 inr_alu_lane.sv

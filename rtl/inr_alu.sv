@@ -4,6 +4,7 @@
 
 module inr_alu
   import inr_pkg::*;
+  import inr_alu_pkg::*;
 #(
     parameter int NUM_LANES = LANES
 ) (
@@ -15,9 +16,12 @@ module inr_alu
     input  logic                               i_store,
     input  logic   [NUM_LANES-1:0][LANE_W-1:0] i_acc,
     input  logic   [NUM_LANES-1:0][LANE_W-1:0] i_data,
+    input  dtype_e                             i_dtype,
+    input  logic   [NUM_LANES-1:0]             i_lanes,
     output logic                               o_valid,
     output logic   [NUM_LANES-1:0][LANE_W-1:0] o_result,
-    output flags_t                             o_flags
+    output flags_t                             o_flags,
+    output flags_t                             o_narrow_flags
 );
 
   // The lanes are built for a five-stage adder
@@ -73,6 +77,35 @@ module inr_alu
   );
 
   // ============================================================================
+  // Narrowing flags of the result
+  // ============================================================================
+
+  dtype_e                 dtype_r[ALU_LATENCY];
+  logic   [NUM_LANES-1:0] lanes_r[ALU_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    dtype_r[0] <= i_dtype;
+    lanes_r[0] <= i_lanes;
+    for (int stage = 1; stage < ALU_LATENCY; stage++) begin
+      dtype_r[stage] <= dtype_r[stage-1];
+      lanes_r[stage] <= lanes_r[stage-1];
+    end
+  end
+
+  // Combinational from the result registers, so that the bank can fold the
+  // flags into the word's metadata without a stage of its own. Only the flag
+  // logic of each lane is built.
+  always_comb begin
+    o_narrow_flags = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lanes_r[ALU_LATENCY-1][lane]) begin
+        o_narrow_flags = o_narrow_flags | narrow_flags(
+            dtype_r[ALU_LATENCY-1], narrow_classify(dtype_r[ALU_LATENCY-1], o_result[lane]));
+      end
+    end
+  end
+
+  // ============================================================================
   // Assertions
   // ============================================================================
 
@@ -95,6 +128,15 @@ module inr_alu
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_int |-> ##ALU_LATENCY o_flags == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !narrows(
+      i_dtype
+  ) |-> ##ALU_LATENCY o_narrow_flags == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_lanes == '0 |-> ##ALU_LATENCY o_narrow_flags == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_narrow_flags));
 `endif
 
 endmodule

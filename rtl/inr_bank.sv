@@ -18,15 +18,18 @@ module inr_bank
     input  beat_t i_beat,
 
     // ALU beside the bank
-    output logic   o_alu_valid,
-    output op_e    o_alu_op,
-    output logic   o_alu_int,
-    output logic   o_alu_store,
-    output lanes_t o_alu_acc,
-    output lanes_t o_alu_data,
-    input  logic   i_alu_valid,
-    input  lanes_t i_alu_result,
-    input  flags_t i_alu_flags,
+    output logic       o_alu_valid,
+    output op_e        o_alu_op,
+    output logic       o_alu_int,
+    output logic       o_alu_store,
+    output lanes_t     o_alu_acc,
+    output lanes_t     o_alu_data,
+    output dtype_e     o_alu_dtype,
+    output lane_mask_t o_alu_lanes,
+    input  logic       i_alu_valid,
+    input  lanes_t     i_alu_result,
+    input  flags_t     i_alu_flags,
+    input  flags_t     i_alu_narrow_flags,
 
     // Final beats to the egress
     output logic       o_final_valid,
@@ -157,6 +160,8 @@ module inr_bank
     enter.beat         = i_beat.meta.beat;
     enter.op           = i_beat.meta.op;
     enter.is_int       = i_beat.meta.is_int;
+    enter.dtype        = i_beat.meta.dtype;
+    enter.endi         = i_beat.meta.endi;
     enter.store        = i_beat.meta.store;
     enter.child_count  = i_beat.meta.child_count;
     enter.poison       = i_beat.meta.poison;
@@ -276,13 +281,21 @@ module inr_bank
   // Accumulator memory
   // ============================================================================
 
-  logic  ram_rd_en;
-  word_t ram_rd_data;
-  logic  ram_wr_en;
-  word_t ram_wr_data;
+  logic        ram_rd_en;
+  word_index_t ram_rd_index;
+  word_t       ram_rd_data;
+  logic        ram_wr_en;
+  word_index_t ram_wr_index;
+  word_t       ram_wr_data;
+  logic        ram_bypass;
+  logic        ram_bypass_r;
+  word_t       ram_bypass_word_r;
+  word_t       ram_word;
 
   assign ram_rd_en = stage_valid_r[AGE_ISSUE] && !stage_r[AGE_ISSUE].forward &&
       !stage_r[AGE_ISSUE].store;
+  assign ram_rd_index = word_index(stage_r[AGE_ISSUE]);
+  assign ram_wr_index = word_index(stage_r[AGE_WRITE]);
 
   inr_ram_1r1w #(
       .DEPTH(WORDS),
@@ -290,12 +303,26 @@ module inr_bank
   ) u_ram (
       .i_clk    (i_clk),
       .i_rd_en  (ram_rd_en),
-      .i_rd_addr(word_index(stage_r[AGE_ISSUE])),
+      .i_rd_addr(ram_rd_index),
       .o_rd_data(ram_rd_data),
       .i_wr_en  (ram_wr_en),
-      .i_wr_addr(word_index(stage_r[AGE_WRITE])),
+      .i_wr_addr(ram_wr_index),
       .i_wr_data(ram_wr_data)
   );
+
+  // A read of the word written in the same cycle returns undefined data, so
+  // the written word is held for a cycle and replaces it. Merges never meet
+  // a merge of their word here, but read-backs are not waited on, and a
+  // merge may read a word that a read-back is scrubbing.
+  assign ram_bypass = ram_rd_en && ram_wr_en && ram_rd_index == ram_wr_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ram_bypass_r <= 1'b0;
+    else ram_bypass_r <= ram_bypass;
+    ram_bypass_word_r <= ram_wr_data;
+  end
+
+  assign ram_word = ram_bypass_r ? ram_bypass_word_r : ram_rd_data;
 
   // ============================================================================
   // Read and decode
@@ -332,7 +359,7 @@ module inr_bank
   end
 
   always_ff @(posedge i_clk) begin
-    read_word_r <= ram_rd_data;
+    read_word_r <= ram_word;
   end
 
   inr_bank_word_enc u_syndrome_enc (
@@ -377,7 +404,10 @@ module inr_bank
   bank_op_t   alu_in;
   bank_op_t   alu_out;
   word_meta_t result_meta;
+  word_meta_t forward_meta;
   logic       result_event;
+  flags_t     final_narrow;
+  flags_t     forward_narrow_r;
   lanes_t     result_r;
 
   assign alu_in      = stage_r[AGE_ALU_IN];
@@ -392,6 +422,14 @@ module inr_bank
   assign o_alu_store = alu_in.store || alu_in.read_back;
   assign o_alu_acc   = alu_in.forward ? i_alu_result : acc_r;
   assign o_alu_data  = alu_in.read_back ? acc_r : buffer_data;
+  assign o_alu_dtype = alu_in.dtype;
+
+  // Lanes 0 to endi, since stai is always 0
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_alu_lanes[lane] = lane_index_t'(lane) <= alu_in.endi;
+    end
+  end
 
   // New metadata
   always_comb begin
@@ -401,6 +439,7 @@ module inr_bank
     reached      = count == alu_out.child_count;
     result_meta  = alu_out.meta;
     result_event = 1'b0;
+    final_narrow = '0;
     if (alu_out.read_back) begin
       result_meta.poison = alu_out.meta.poison || alu_out.err_double;
     end else if (alu_out.store) begin
@@ -416,7 +455,16 @@ module inr_bank
       result_meta.flags      = alu_out.meta.flags | i_alu_flags;
       result_meta.final_beat = alu_out.meta.final_beat || reached;
       result_event           = alu_out.meta.final_beat ? result_meta.poison : reached;
+      final_narrow           = reached ? i_alu_narrow_flags : '0;
     end
+    forward_meta      = result_meta;
+    result_meta.flags = result_meta.flags | final_narrow;
+  end
+
+  // The narrowing flags stay off the forward path. A forwarded successor
+  // takes them one stage later, long before its own metadata is read.
+  always_ff @(posedge i_clk) begin
+    forward_narrow_r <= o_alu_valid && alu_in.forward ? final_narrow : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,7 +497,12 @@ module inr_bank
     else stage_nxt[AGE_ALU_IN].meta = decoded_meta;
 
     // Forwarded metadata travels with the forwarded data
-    if (alu_in.forward) stage_nxt[AGE_ALU_IN+1].meta = result_meta;
+    if (alu_in.forward) stage_nxt[AGE_ALU_IN+1].meta = forward_meta;
+
+    // Narrowing flags of the forwarded predecessor
+    if (stage_r[AGE_ALU_IN+1].forward) begin
+      stage_nxt[AGE_ALU_IN+2].meta.flags = stage_r[AGE_ALU_IN+1].meta.flags | forward_narrow_r;
+    end
 
     stage_nxt[AGE_WRITE].meta        = result_meta;
     stage_nxt[AGE_WRITE].final_event = result_event;
@@ -697,6 +750,23 @@ module inr_bank
       o_final_valid || o_poison_valid |-> event_slot_r == write_op.slot &&
       event_gen_r == write_op.gen && event_beat_r == write_op.beat &&
       event_poison_r == write_op.meta.poison && event_flags_r == write_op.meta.flags);
+  a_buffer_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buffer_release && beat_take |-> buffer_release_index != alloc_index_r);
+  a_bypass_merge_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_bypass && !stage_r[AGE_ISSUE].read_back && !stage_r[AGE_ISSUE].kill |-> write_scrub);
+  a_forward_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      forward_narrow_r != '0 |-> stage_valid_r[AGE_ALU_IN+1] && stage_r[AGE_ALU_IN+1].forward);
+  c_bypass_read_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_bypass && stage_r[AGE_ISSUE].read_back);
+  c_bypass_merge :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_bypass && !stage_r[AGE_ISSUE].read_back);
+  c_forward_narrow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) forward_narrow_r != '0);
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_beat_ready, o_rd_ready, o_final_valid, o_rsp_valid, o_poison_valid, o_alu_valid, o_count}

@@ -96,6 +96,8 @@ package inr_bank_pkg;
   typedef logic [BUFFER_INDEX_W-1:0] buffer_index_t;
   typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
   typedef logic [DELAY_W-1:0] delay_t;
+  typedef logic [LANE_IDX_W-1:0] lane_index_t;
+  typedef logic [LANES-1:0] lane_mask_t;
 
   // ============================================================================
   // Operation record carried through the pipeline
@@ -111,6 +113,8 @@ package inr_bank_pkg;
     beat_idx_t     beat;
     op_e           op;
     logic          is_int;
+    dtype_e        dtype;
+    lane_index_t   endi;
     logic          store;
     child_count_t  child_count;
     logic          poison;

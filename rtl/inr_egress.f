@@ -1,4 +1,5 @@
 inr_pkg.sv
+inr_alu_pkg.sv
 inr_fifo.sv
 -f inr_macros.f
 inr_ram_1r1w.sv

@@ -1,5 +1,6 @@
 inr_pkg.sv
 inr_bank_pkg.sv
+inr_alu_pkg.sv
 inr_ingress_pkg.sv
 inr_egress_pkg.sv
 inr_pipe_pkg.sv

@@ -178,9 +178,12 @@ module inr_top
   logic           [                  BANKS-1:0] alu_in_store;
   lanes_t         [                  BANKS-1:0] alu_in_acc;
   lanes_t         [                  BANKS-1:0] alu_in_data;
+  dtype_e         [                  BANKS-1:0] alu_in_dtype;
+  logic           [            BANKS*LANES-1:0] alu_in_lanes;
   logic           [                  BANKS-1:0] alu_out_valid;
   lanes_t         [                  BANKS-1:0] alu_out_result;
   flags_t         [                  BANKS-1:0] alu_out_flags;
+  flags_t         [                  BANKS-1:0] alu_out_narrow_flags;
 
   // Bank events and read-back
   logic           [                  BANKS-1:0] final_valid;
@@ -320,46 +323,52 @@ module inr_top
         .BANK_ID  (bank_index),
         .NUM_SLOTS(BANK_SLOTS)
     ) u_bank (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_beat_valid  (bank_beat_valid[bank_index]),
-        .o_beat_ready  (bank_beat_ready[bank_index]),
-        .i_beat        (bank_beat[bank_index]),
-        .o_alu_valid   (alu_in_valid[bank_index]),
-        .o_alu_op      (alu_in_op[bank_index]),
-        .o_alu_int     (alu_in_int[bank_index]),
-        .o_alu_store   (alu_in_store[bank_index]),
-        .o_alu_acc     (alu_in_acc[bank_index]),
-        .o_alu_data    (alu_in_data[bank_index]),
-        .i_alu_valid   (alu_out_valid[bank_index]),
-        .i_alu_result  (alu_out_result[bank_index]),
-        .i_alu_flags   (alu_out_flags[bank_index]),
-        .o_final_valid (final_valid[bank_index]),
-        .o_final       (final_evt[bank_index]),
-        .i_rd_valid    (rd_valid[bank_index]),
-        .o_rd_ready    (rd_ready[bank_index]),
-        .i_rd          (rd[bank_index]),
-        .o_rsp_valid   (rsp_valid[bank_index]),
-        .o_rsp         (rsp[bank_index]),
-        .i_free_valid  (free_valid),
-        .i_free        (free),
-        .o_poison_valid(poison_valid[bank_index]),
-        .o_poison      (poison[bank_index]),
-        .o_count       (bank_count[bank_index])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_beat_valid      (bank_beat_valid[bank_index]),
+        .o_beat_ready      (bank_beat_ready[bank_index]),
+        .i_beat            (bank_beat[bank_index]),
+        .o_alu_valid       (alu_in_valid[bank_index]),
+        .o_alu_op          (alu_in_op[bank_index]),
+        .o_alu_int         (alu_in_int[bank_index]),
+        .o_alu_store       (alu_in_store[bank_index]),
+        .o_alu_acc         (alu_in_acc[bank_index]),
+        .o_alu_data        (alu_in_data[bank_index]),
+        .o_alu_dtype       (alu_in_dtype[bank_index]),
+        .o_alu_lanes       (alu_in_lanes[bank_index*LANES+:LANES]),
+        .i_alu_valid       (alu_out_valid[bank_index]),
+        .i_alu_result      (alu_out_result[bank_index]),
+        .i_alu_flags       (alu_out_flags[bank_index]),
+        .i_alu_narrow_flags(alu_out_narrow_flags[bank_index]),
+        .o_final_valid     (final_valid[bank_index]),
+        .o_final           (final_evt[bank_index]),
+        .i_rd_valid        (rd_valid[bank_index]),
+        .o_rd_ready        (rd_ready[bank_index]),
+        .i_rd              (rd[bank_index]),
+        .o_rsp_valid       (rsp_valid[bank_index]),
+        .o_rsp             (rsp[bank_index]),
+        .i_free_valid      (free_valid),
+        .i_free            (free),
+        .o_poison_valid    (poison_valid[bank_index]),
+        .o_poison          (poison[bank_index]),
+        .o_count           (bank_count[bank_index])
     );
 
     inr_alu u_alu (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (alu_in_valid[bank_index]),
-        .i_op    (alu_in_op[bank_index]),
-        .i_int   (alu_in_int[bank_index]),
-        .i_store (alu_in_store[bank_index]),
-        .i_acc   (alu_in_acc[bank_index]),
-        .i_data  (alu_in_data[bank_index]),
-        .o_valid (alu_out_valid[bank_index]),
-        .o_result(alu_out_result[bank_index]),
-        .o_flags (alu_out_flags[bank_index])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_valid       (alu_in_valid[bank_index]),
+        .i_op          (alu_in_op[bank_index]),
+        .i_int         (alu_in_int[bank_index]),
+        .i_store       (alu_in_store[bank_index]),
+        .i_acc         (alu_in_acc[bank_index]),
+        .i_data        (alu_in_data[bank_index]),
+        .i_dtype       (alu_in_dtype[bank_index]),
+        .i_lanes       (alu_in_lanes[bank_index*LANES+:LANES]),
+        .o_valid       (alu_out_valid[bank_index]),
+        .o_result      (alu_out_result[bank_index]),
+        .o_flags       (alu_out_flags[bank_index]),
+        .o_narrow_flags(alu_out_narrow_flags[bank_index])
     );
   end
 

@@ -15,9 +15,12 @@ module tb_alu
     input  logic                           i_store,
     input  logic   [LANES-1:0][LANE_W-1:0] i_acc,
     input  logic   [LANES-1:0][LANE_W-1:0] i_data,
+    input  dtype_e                         i_dtype,
+    input  logic   [LANES-1:0]             i_lanes,
     output logic                           o_valid,
     output logic   [LANES-1:0][LANE_W-1:0] o_result,
     output flags_t                         o_flags,
+    output flags_t                         o_merge_narrow_flags,
 
     // Narrowing
     input  logic                           i_narrow_valid,
@@ -29,17 +32,20 @@ module tb_alu
 );
 
   inr_alu u_alu (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (i_valid),
-      .i_op    (i_op),
-      .i_int   (i_int),
-      .i_store (i_store),
-      .i_acc   (i_acc),
-      .i_data  (i_data),
-      .o_valid (o_valid),
-      .o_result(o_result),
-      .o_flags (o_flags)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_op          (i_op),
+      .i_int         (i_int),
+      .i_store       (i_store),
+      .i_acc         (i_acc),
+      .i_data        (i_data),
+      .i_dtype       (i_dtype),
+      .i_lanes       (i_lanes),
+      .o_valid       (o_valid),
+      .o_result      (o_result),
+      .o_flags       (o_flags),
+      .o_narrow_flags(o_merge_narrow_flags)
   );
 
   inr_alu_narrow u_narrow (

@@ -38,54 +38,63 @@ module inr_bank_tb
   logic   alu_in_store;
   lanes_t alu_in_acc;
   lanes_t alu_in_data;
+  dtype_e alu_in_dtype;
+  logic   [LANES-1:0] alu_in_lanes;
   logic   alu_out_valid;
   lanes_t alu_out_result;
   flags_t alu_out_flags;
+  flags_t alu_out_narrow_flags;
 
   inr_bank #(
       .BANK_ID  (BANK_ID),
       .NUM_SLOTS(NUM_SLOTS)
   ) u_bank (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat_valid  (i_beat_valid),
-      .o_beat_ready  (o_beat_ready),
-      .i_beat        (i_beat),
-      .o_alu_valid   (alu_in_valid),
-      .o_alu_op      (alu_in_op),
-      .o_alu_int     (alu_in_int),
-      .o_alu_store   (alu_in_store),
-      .o_alu_acc     (alu_in_acc),
-      .o_alu_data    (alu_in_data),
-      .i_alu_valid   (alu_out_valid),
-      .i_alu_result  (alu_out_result),
-      .i_alu_flags   (alu_out_flags),
-      .o_final_valid (o_final_valid),
-      .o_final       (o_final),
-      .i_rd_valid    (i_rd_valid),
-      .o_rd_ready    (o_rd_ready),
-      .i_rd          (i_rd),
-      .o_rsp_valid   (o_rsp_valid),
-      .o_rsp         (o_rsp),
-      .i_free_valid  (i_free_valid),
-      .i_free        (i_free),
-      .o_poison_valid(o_poison_valid),
-      .o_poison      (o_poison),
-      .o_count       (o_count)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_beat_valid      (i_beat_valid),
+      .o_beat_ready      (o_beat_ready),
+      .i_beat            (i_beat),
+      .o_alu_valid       (alu_in_valid),
+      .o_alu_op          (alu_in_op),
+      .o_alu_int         (alu_in_int),
+      .o_alu_store       (alu_in_store),
+      .o_alu_acc         (alu_in_acc),
+      .o_alu_data        (alu_in_data),
+      .o_alu_dtype       (alu_in_dtype),
+      .o_alu_lanes       (alu_in_lanes),
+      .i_alu_valid       (alu_out_valid),
+      .i_alu_result      (alu_out_result),
+      .i_alu_flags       (alu_out_flags),
+      .i_alu_narrow_flags(alu_out_narrow_flags),
+      .o_final_valid     (o_final_valid),
+      .o_final           (o_final),
+      .i_rd_valid        (i_rd_valid),
+      .o_rd_ready        (o_rd_ready),
+      .i_rd              (i_rd),
+      .o_rsp_valid       (o_rsp_valid),
+      .o_rsp             (o_rsp),
+      .i_free_valid      (i_free_valid),
+      .i_free            (i_free),
+      .o_poison_valid    (o_poison_valid),
+      .o_poison          (o_poison),
+      .o_count           (o_count)
   );
 
   inr_alu u_alu (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (alu_in_valid),
-      .i_op    (alu_in_op),
-      .i_int   (alu_in_int),
-      .i_store (alu_in_store),
-      .i_acc   (alu_in_acc),
-      .i_data  (alu_in_data),
-      .o_valid (alu_out_valid),
-      .o_result(alu_out_result),
-      .o_flags (alu_out_flags)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (alu_in_valid),
+      .i_op          (alu_in_op),
+      .i_int         (alu_in_int),
+      .i_store       (alu_in_store),
+      .i_acc         (alu_in_acc),
+      .i_data        (alu_in_data),
+      .i_dtype       (alu_in_dtype),
+      .i_lanes       (alu_in_lanes),
+      .o_valid       (alu_out_valid),
+      .o_result      (alu_out_result),
+      .o_flags       (alu_out_flags),
+      .o_narrow_flags(alu_out_narrow_flags)
   );
 
 endmodule
