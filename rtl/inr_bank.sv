@@ -329,6 +329,9 @@ module inr_bank
   // ============================================================================
 
   logic       shadow;
+  stage_set_t issue_word_match;
+  logic       merge_reads_word;
+  stage_set_t read_back_yield;
   word_t      read_word_r;
   // Only the check fields of the re-encoded word are new
   /* verilator lint_off UNUSEDSIGNAL */
@@ -350,11 +353,25 @@ module inr_bank
   // A read-back neither counts nor repairs a word that an earlier op will
   // still write, whatever its generation
   always_comb begin
-    shadow = 1'b0;
+    issue_word_match = '0;
     for (int age = AGE_ISSUE + 1; age < STAGES; age++) begin
-      if (stage_valid_r[age] && word_addr(stage_r[age]) == word_addr(stage_r[AGE_ISSUE])) begin
-        shadow = 1'b1;
-      end
+      issue_word_match[age] = stage_valid_r[age] &&
+          word_addr(stage_r[age]) == word_addr(stage_r[AGE_ISSUE]);
+    end
+  end
+
+  assign shadow = issue_word_match != '0;
+
+  // A merge that reads a word before a read-back of it has written it back
+  // finds the same error. The read-back is then put in shadow and leaves the
+  // count and the repair to the merge, so that the error counts once.
+  assign merge_reads_word = ram_rd_en && !stage_r[AGE_ISSUE].read_back &&
+      !stage_r[AGE_ISSUE].kill && word_valid_r[ram_rd_index];
+
+  always_comb begin
+    read_back_yield = '0;
+    for (int age = AGE_ISSUE + 1; age < AGE_WRITE; age++) begin
+      read_back_yield[age] = merge_reads_word && issue_word_match[age] && stage_r[age].read_back;
     end
   end
 
@@ -487,6 +504,9 @@ module inr_bank
     stage_nxt[AGE_MACRO].shadow     = stage_r[AGE_ISSUE].read_back && shadow;
     if (stage_r[AGE_ISSUE].read_back) begin
       stage_nxt[AGE_MACRO].gen = gen_r[stage_r[AGE_ISSUE].slot[SLOT_INDEX_W-1:0]];
+    end
+    for (int age = AGE_ISSUE + 1; age < AGE_WRITE; age++) begin
+      if (read_back_yield[age]) stage_nxt[age+1].shadow = 1'b1;
     end
 
     // Decoded metadata and errors
@@ -765,6 +785,8 @@ module inr_bank
   c_bypass_merge :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_bypass && !stage_r[AGE_ISSUE].read_back);
+  c_read_back_yield :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) read_back_yield != '0);
   c_forward_narrow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) forward_narrow_r != '0);
   a_outputs_known :

@@ -96,6 +96,7 @@ package inr_bank_pkg;
   typedef logic [BUFFER_INDEX_W-1:0] buffer_index_t;
   typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
   typedef logic [DELAY_W-1:0] delay_t;
+  typedef logic [STAGES-1:0] stage_set_t;
   typedef logic [LANE_IDX_W-1:0] lane_index_t;
   typedef logic [LANES-1:0] lane_mask_t;
 

@@ -19,11 +19,13 @@ RSP_LATENCY = 5
 
 class BypassMonitor:
     """Cycles in which the bank replaced an accumulator read by the word
-    written in the same cycle, and the read-back responses with their cycles."""
+    written in the same cycle, cycles in which a read-back left its error to
+    a merge behind it, and the read-back responses with their cycles."""
 
     def __init__(self, env):
         self.env = env
         self.hits = []
+        self.yields = []
         self.responses = []
 
     async def run(self):
@@ -35,6 +37,8 @@ class BypassMonitor:
                 continue
             if value(dut.u_bank.ram_bypass):
                 self.hits.append(self.env.cycle)
+            if value(dut.u_bank.read_back_yield):
+                self.yields.append(self.env.cycle)
             if value(dut.o_rsp_valid):
                 self.responses.append((self.env.cycle, unpack(RDRSP, value(dut.o_rsp))))
 
@@ -137,3 +141,44 @@ async def test_merge_meets_scrub_write(dut):
             f"word {beat}: no bypass in the merge's issue cycle"
     assert len(monitor.hits) == len(cases), f"bypass in cycles {monitor.hits}"
     assert env.counts["corrected"] == 3 and env.counts["uncorrectable"] == 1, env.counts
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_merge_behind_scrub(dut):
+    """A merge that reads a word before a read-back of it writes it back counts the error once."""
+    env, monitor = await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    slot = 110
+    beats = words_of(slot)
+    cases = []
+
+    # Beat and read-back gaps that put the merge's issue 1 and 3 to 9 cycles
+    # after the read-back's
+    timings = [(0, 1)] + [(gap, 0) for gap in range(1, 8)]
+    for index, (beat_gap, read_gap) in enumerate(timings):
+        beat = beats[index % len(beats)]
+        kind = "double" if index % 4 == 3 else "single"
+        bits = [7 * PAIR_BITS + 3] + ([7 * PAIR_BITS + 20] if kind == "double" else [])
+        await env.free(slot, index & 0xF)
+        env.send(make_beat(slot, index & 0xF, beat, OP_SUM, 0, exact_lanes(rng), 2))
+        await env.drain(extra=20)
+        env.flip(slot, beat, *bits)
+        env.model.inject(slot, beat, kind)
+
+        env.read(slot, beat, tag=3, gap=read_gap)
+        env.send(make_beat(slot, index & 0xF, beat, OP_SUM, 0, exact_lanes(rng), 2, gap=beat_gap))
+        await env.drain(extra=20)
+        cases.append((beat, env.rd_cycles[-1], env.accept_cycles[-1]))
+        env.read(slot, beat, tag=4)
+        await env.drain(extra=20)
+
+    env.finish()
+    offsets = []
+    for beat, taken, accepted in cases:
+        offset = (accepted + MERGE_ISSUE) - (taken + READ_ISSUE)
+        assert 0 < offset < WRITE_AGE, f"word {beat}: merge issued {offset} cycles after the read-back"
+        assert accepted + MERGE_ISSUE in monitor.yields, \
+            f"word {beat}: the read-back {offset} cycles ahead did not leave its error to the merge"
+        offsets.append(offset)
+    assert not monitor.hits, f"bypass in cycles {monitor.hits}"
+    dut._log.info(f"merges {offsets} cycles behind the read-back, counts {env.counts}")
