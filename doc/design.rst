@@ -153,6 +153,14 @@ in flops. A free clears the slot's eight valid bits in each bank and loads
 the new generation one cycle after ``i_free``. A read of a word whose valid
 bit is clear yields the operator's identity, count 0 and no flags.
 
+The flags field holds the OR of the exception flags of every merge into the
+word. The merge whose count reaches the child count, and so makes the word
+final, also adds the flags of narrowing its result to the beat's type
+(``dtype``) over lanes 0 to ``endi``. The final-beat event and every
+read-back therefore carry the complete flags of a root multicast, and the
+egress only ORs them. A store writes flags 0, because a result multicast
+carries the flags of the RESULT from the track entry.
+
 Pipeline
 --------
 
@@ -188,6 +196,14 @@ stage in time it reads the word again once the predecessor has written. The
 forward path runs from the ALU output registers into the ALU's first stage
 without a register of its own, because one more cycle would stretch a word's
 merge loop to six cycles and break the lockstep rate.
+
+The new metadata of a word is formed from the ALU output registers and
+loaded into the write stage and the event registers. The narrowing flags
+come from the same registers through the flag logic of ``inr_alu`` and are
+ORed in there, so they add no stage and leave the event timing unchanged.
+The metadata forwarded to a colliding successor leaves them out, and the
+successor's record takes them one stage later, to keep the forward path as
+short as before.
 
 Each beat takes the lowest free entry of the beat buffer. The entry for the
 next beat is found a cycle ahead from the registered free map, once with the
@@ -234,7 +250,10 @@ read-back that finds a correctable error writes the corrected word back in
 the write slot of the merge it displaced, and one that finds an uncorrectable
 error writes the word back with poison set and reports the slot. When an op
 of the same word is in flight, the read-back returns corrected data without
-counting or repairing, because the op will write the word.
+counting or repairing, because the op will write the word. A merge that
+reads the word after the read-back and before its write-back finds the same
+error, so the read-back is then put in shadow in the same way and the error
+is counted once, by the merge (test_merge_behind_scrub).
 
 A double-bit error in the metadata makes the word read as final, stored,
 poisoned and count 0, so every later merge raises a poisoned final-beat event
@@ -245,6 +264,35 @@ partial when the parent's RESULT arrives. The store therefore also sets a
 stored bit, and a result multicast takes a read-back only from a word that is
 final and stored, reading the word again otherwise. The read-back response
 carries the bit in a field of its own (``stored``).
+
+RAM reads
+---------
+
+Both RAMs of the bank follow the read rule of ``inr_ram_1r1w``. The beat
+buffer is written at the port into the entry that the allocation takes,
+which is free, and read at the correct stage from an entry that an op holds.
+No entry is therefore read in the cycle it is written (assertion
+a_buffer_rule), and its read data is used only in the cycle after the read.
+
+The accumulator words are read at the issue stage and written at the write
+stage. Two ops of the same word never meet there, because the collision
+queue issues a successor after its predecessor's write or forwards the
+result. Read-backs are not waited on, which leaves the two cases listed in
+the following table. In both, the word written in that cycle is kept for one
+cycle in ``ram_bypass_word_r`` and replaces the read data, selected by
+``ram_bypass``.
+
+=================================================  =======================================  ==================
+Read at the issue stage                            Result                                   Cover property
+=================================================  =======================================  ==================
+Read-back of a word that an op writes              The word as written                      c_bypass_read_back
+Merge into a word that a read-back writes back     Merge into the repaired word, with no    c_bypass_merge
+after an error                                     second error count
+=================================================  =======================================  ==================
+
+The bank bench drives both cases in test_read_back_meets_merge_write and
+test_merge_meets_scrub_write and checks that ``ram_bypass`` was asserted in
+the issue cycle.
 
 ALU
 ===
@@ -267,6 +315,27 @@ the saturated flag. A lane checks the range from the exponent and the leading
 fraction bits of its input, and takes the sticky bit as an OR under a mask of
 the shift, so a lane whose data output is left open synthesizes to the logic
 of its flags alone.
+
+The merge also returns the narrowing flags of its result. The ports that
+carry them are listed in the following table.
+
+==================  ===============================================================
+Port                Meaning
+==================  ===============================================================
+``i_dtype``         Group's type, sampled with ``i_valid``
+``i_lanes``         One bit per lane inside the element count, sampled with
+                    ``i_valid``
+``o_narrow_flags``  OR over the lanes set in ``i_lanes`` of the flags that
+                    narrowing that lane of ``o_result`` to ``i_dtype`` raises.
+                    Valid with ``o_valid``, and 0 for FP32 and INT32
+==================  ===============================================================
+
+The type and the lane mask travel beside the merge for its five cycles, and
+the flags are computed combinationally from the result registers. The classification of a lane
+(NaN, infinity, guard, sticky and range) and the flag rule are functions in
+``inr_alu_pkg``. A narrowing lane registers the classification and applies
+the rule and the rounding in its second stage, and the ALU applies both in
+one cycle and leaves the magnitude unused, so no shifter is built for it.
 
 Event Pipeline
 ==============
