@@ -229,14 +229,17 @@ table, with the cell count of the netlist before buffering.
 Slots  Cells    Macros  Unbuffered  Buffered    Worst path after buffering
                         setup (ps)  setup (ps)
 =====  =======  ======  ==========  ==========  ====================================
-64     39,841   99      +138.4      +541.5      ``i_rd_valid`` to ``o_beat_ready``
+64     43,182   99      +167.1      +536.4      ``i_rd_valid`` to ``o_beat_ready``
 512    131,933  631     -5,554.7    +528.3      ``i_rd_valid`` to the collision
                                                 queue
 =====  =======  ======  ==========  ==========  ====================================
 
-The 64-slot row was measured by make synth UNIT=inr_bank, and the 512-slot
-row by the same flow with the reduced size removed from the flow settings.
-Both use the flow's area script. At 512 slots the issue-stage address drives
+The 64-slot row was measured by make synth UNIT=inr_bank with the narrowing
+flags and the RAM bypass in place, but before a read-back was put in shadow
+by a merge behind it. The 512-slot row was measured by the same flow with the
+reduced size removed from the flow settings, before all three changes, so it
+lacks the 1,172 flops of the bypass register. Both use the flow's area
+script. At 512 slots the issue-stage address drives
 4,096 beat-valid flops, 512 generations, the collision compare and 631
 macros. Its paths keep at least 829.7 ps of slack after buffering, but wire
 load is not included, so their margin after placement is not known.
@@ -336,6 +339,13 @@ the flags are computed combinationally from the result registers. The classifica
 ``inr_alu_pkg``. A narrowing lane registers the classification and applies
 the rule and the rounding in its second stage, and the ALU applies both in
 one cycle and leaves the magnitude unused, so no shifter is built for it.
+
+With four lanes the ALU synthesizes to 13,234 cells before buffering (make
+synth UNIT=inr_alu). Its worst path runs from the type register through the
+flag logic of a lane to ``o_narrow_flags``, with +210.3 ps of setup slack
+before buffering and +108.1 ps after it, against an output delay of 30% of
+the clock. In the full design the path ends at the bank's metadata registers
+instead, after an OR and a multiplexer.
 
 Event Pipeline
 ==============
