@@ -229,20 +229,19 @@ table, with the cell count of the netlist before buffering.
 Slots  Cells    Macros  Unbuffered  Buffered    Worst path after buffering
                         setup (ps)  setup (ps)
 =====  =======  ======  ==========  ==========  ====================================
-64     43,182   99      +167.1      +536.4      ``i_rd_valid`` to ``o_beat_ready``
+64     43,170   99      +300.2      +528.0      ``i_rd_valid`` to ``o_beat_ready``
 512    131,933  631     -5,554.7    +528.3      ``i_rd_valid`` to the collision
                                                 queue
 =====  =======  ======  ==========  ==========  ====================================
 
-The 64-slot row was measured by make synth UNIT=inr_bank with the narrowing
-flags and the RAM bypass in place, but before a read-back was put in shadow
-by a merge behind it. The 512-slot row was measured by the same flow with the
-reduced size removed from the flow settings, before all three changes, so it
+The 64-slot row was measured by make synth UNIT=inr_bank. The 512-slot row
+was measured by the same flow with the reduced size removed from the flow
+settings, before the narrowing flags and the RAM bypass were added, so it
 lacks the 1,172 flops of the bypass register. Both use the flow's area
-script. At 512 slots the issue-stage address drives
-4,096 beat-valid flops, 512 generations, the collision compare and 631
-macros. Its paths keep at least 829.7 ps of slack after buffering, but wire
-load is not included, so their margin after placement is not known.
+script. At 512 slots the issue-stage address drives 4,096 beat-valid flops,
+512 generations, the collision compare and 631 macros. Its paths keep at
+least 829.7 ps of slack after buffering, but wire load is not included, so
+their margin after placement is not known.
 
 Read-back and errors
 --------------------

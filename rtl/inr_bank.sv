@@ -364,9 +364,11 @@ module inr_bank
 
   // A merge that reads a word before a read-back of it has written it back
   // finds the same error. The read-back is then put in shadow and leaves the
-  // count and the repair to the merge, so that the error counts once.
-  assign merge_reads_word = ram_rd_en && !stage_r[AGE_ISSUE].read_back &&
-      !stage_r[AGE_ISSUE].kill && word_valid_r[ram_rd_index];
+  // count and the repair to the merge, so that the error counts once. The
+  // word's valid bit is left out to keep its bit select off this path, which
+  // is safe because a read-back of a word that is not valid, or that a free
+  // kills, counts nothing anyway.
+  assign merge_reads_word = ram_rd_en && !stage_r[AGE_ISSUE].read_back && !stage_r[AGE_ISSUE].kill;
 
   always_comb begin
     read_back_yield = '0;
