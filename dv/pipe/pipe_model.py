@@ -309,7 +309,7 @@ class PipeModel:
     def header(self, hdr):
         gid, seq, rank, opcode = hdr["group"], hdr["seq"], hdr["rank"], hdr["opcode"]
         group = self.group(gid)
-        out = Outputs(dec=dict(action=DROP, slot=0, gen=0, child_count=0))
+        out = Outputs(dec=dict(action=DROP, slot=0, gen=0, child_count=0, dtype=0))
 
         def fault(kind, slot=0):
             out.fault = dict(kind=kind, group=gid, seq=seq, slot=slot, rank=rank)
@@ -401,7 +401,7 @@ class PipeModel:
             if hdr["down"] and state == UPWAIT:
                 slot = entry.slot
                 out.dec = dict(action=STORE, slot=slot, gen=operation.gen,
-                               child_count=group.child_count)
+                               child_count=group.child_count, dtype=group.dtype)
                 entry.state = RETAIN
                 operation.flags = hdr["flags"]
                 operation.data_complete = False
@@ -454,7 +454,7 @@ class PipeModel:
         operation = self.ops[entry.slot]
         operation.arrived.add(hdr["rank"])
         out.dec = dict(action=MERGE, slot=entry.slot, gen=operation.gen,
-                       child_count=group.child_count)
+                       child_count=group.child_count, dtype=group.dtype)
         if len(operation.arrived) != group.child_count:
             return
 
