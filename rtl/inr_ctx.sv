@@ -369,6 +369,8 @@ module inr_ctx
   logic                                     last_write_r;
   group_t                                   last_group_r;
   ctx_entry_t                               last_ctx_r;
+  logic                                     ctx_written_at_read;
+  logic                                     ctx_written_now;
   ctx_entry_t                               p2_ctx;
   evt_t                                     p2_evt;
 
@@ -386,12 +388,16 @@ module inr_ctx
     last_ctx_r      <= i_wb.ctx;
   end
 
-  // The RAM read missed the write of the cycle it was issued in and the
-  // write of this cycle
+  // A read of the row written in the same cycle returns undefined data, so
+  // that write is taken from last_ctx_r. The write of this cycle is not in
+  // the RAM yet and is taken from the write-back port.
+  assign ctx_written_at_read = last_write_r && last_group_r == p2_evt_r.group;
+  assign ctx_written_now     = i_wb_valid && i_wb.ctx_write && i_wb.group == p2_evt_r.group;
+
   always_comb begin
     p2_ctx = ctx_rdata;
-    if (last_write_r && last_group_r == p2_evt_r.group) p2_ctx = last_ctx_r;
-    if (i_wb_valid && i_wb.ctx_write && i_wb.group == p2_evt_r.group) p2_ctx = i_wb.ctx;
+    if (ctx_written_at_read) p2_ctx = last_ctx_r;
+    if (ctx_written_now) p2_ctx = i_wb.ctx;
   end
 
   // Children popcount of a create, second half
@@ -474,6 +480,9 @@ module inr_ctx
         i_hdr[port]
     ));
   end
+
+  c_ctx_written_at_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r && ctx_written_at_read);
 
   c_release_backlog :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) release_level > 1);

@@ -128,7 +128,8 @@ module inr_slot_free
       .i_wr_data(push_entry)
   );
 
-  // The RAM returns old data when the head is written in the cycle it is read
+  // The head is read in every cycle. A read of the row being written is
+  // undefined, so that write is registered and selected instead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_bypass_r <= 1'b0;
@@ -228,6 +229,18 @@ module inr_slot_free
   a_alloc_from_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc |-> prefetch_count_r != '0 && prefetch_r[0].slot == i_alloc_slot);
+
+  // A read of the row being written would be undefined. A push needs an
+  // owned slot or the sweep, so the ring is never full when it meets a read.
+  a_ring_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && push |-> read_r[SLOT_W-1:0] != tail_r[SLOT_W-1:0]);
+
+  c_ring_read_and_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) issue && push && !i_sweep);
+
+  c_head_bypass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) head_bypass_r && waiting);
 
   a_sweep_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !i_free && !i_alloc);

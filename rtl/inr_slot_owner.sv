@@ -250,9 +250,25 @@ module inr_slot_owner
   // Owner table
   // ============================================================================
 
+  logic   owner_write;
+  slot_t  owner_write_slot;
+  owner_t owner_write_data;
   owner_t owner_rdata;
+  logic   owner_fresh_r;
+  logic   owner_bypass_r;
+  owner_t owner_bypass_data_r;
+  owner_t owner_hold_r;
+  logic   owner_held;
+  owner_t owner;
 
-  // The read data holds while no new lookup is issued
+  assign owner_write      = i_sweep || i_alloc;
+  assign owner_write_slot = i_sweep ? i_sweep_slot : i_alloc_slot;
+
+  always_comb begin
+    owner_write_data = '{group: i_alloc_group, seq: i_alloc_seq};
+    if (i_sweep) owner_write_data = '0;
+  end
+
   inr_ram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH($bits(owner_t))
@@ -261,10 +277,34 @@ module inr_slot_owner
       .i_rd_en  (issue),
       .i_rd_addr(picked.slot),
       .o_rd_data(owner_rdata),
-      .i_wr_en  (i_sweep || i_alloc),
-      .i_wr_addr(i_sweep ? i_sweep_slot : i_alloc_slot),
-      .i_wr_data(i_sweep ? owner_t'('0) : owner_t'{group: i_alloc_group, seq: i_alloc_seq})
+      .i_wr_en  (owner_write),
+      .i_wr_addr(owner_write_slot),
+      .i_wr_data(owner_write_data)
   );
+
+  // An allocation of the slot in the lookup cycle gives its new owner, because
+  // the RAM read of that row is undefined. A lookup that waits for the output
+  // keeps its owner in owner_hold_r, because the RAM output is defined only in
+  // the cycle after the read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_fresh_r  <= 1'b0;
+      owner_bypass_r <= 1'b0;
+    end else begin
+      owner_fresh_r  <= issue;
+      owner_bypass_r <= issue && owner_write && owner_write_slot == picked.slot;
+    end
+    owner_bypass_data_r <= owner_write_data;
+    owner_hold_r        <= owner;
+  end
+
+  assign owner_held = !owner_fresh_r;
+
+  always_comb begin
+    if (owner_held) owner = owner_hold_r;
+    else if (owner_bypass_r) owner = owner_bypass_data_r;
+    else owner = owner_rdata;
+  end
 
   // ============================================================================
   // Output
@@ -277,7 +317,7 @@ module inr_slot_owner
       if (move) o_evt_valid <= 1'b1;
       else if (i_evt_ready) o_evt_valid <= 1'b0;
     end
-    if (move) o_evt <= '{evt: lookup_evt_r, group: owner_rdata.group, seq: owner_rdata.seq};
+    if (move) o_evt <= '{evt: lookup_evt_r, group: owner.group, seq: owner.seq};
   end
 
   // ============================================================================
@@ -329,6 +369,12 @@ module inr_slot_owner
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~request) == '0);
+
+  c_owner_bypass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) move && !owner_held && owner_bypass_r);
+
+  c_owner_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) move && owner_held);
 
   a_no_lookup_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !issue && !i_alloc);

@@ -99,6 +99,9 @@ module inr_track_decide
   assign slot = alloc_hit ? i_last.alloc_slot.slot : i_in.track_slot;
   assign hit_last = i_last.valid && i_last.track_write
       && (alloc_hit || i_last.track_slot == i_in.track_slot);
+
+  // The track read was issued in the cycle that wrote the previous entry, so
+  // on hit_prev the RAM data is undefined and i_prev_track is used instead
   assign hit_prev = i_prev_track_write && i_prev_track_slot == i_in.track_slot;
 
   always_comb begin
@@ -906,6 +909,9 @@ module inr_track_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && incoming.kind == EVT_TIMER && next_track.retries_left != track.retries_left
       |-> track.retries_left != '0 && next_track.retries_left == track.retries_left - 1'b1);
+
+  c_track_written_at_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && hit_prev && !hit_last);
 
   a_release_holds_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && free_entry |-> !free_prev4);
