@@ -5,4 +5,4 @@
 TOPLEVEL = "inr_pipe_tb"
 FILELISTS = ["inr_pipe.f"]
 EXTRA_SOURCES = ["inr_pipe_tb.sv"]
-TEST_MODULES = ["test_pipe", "test_alloc"]
+TEST_MODULES = ["test_pipe", "test_alloc", "test_ram_reads"]

@@ -100,6 +100,10 @@ class PipeBench:
         self.last_hdr_port = PORTS - 1
         self.check_due = deque()
 
+        # Owner table writes by cycle, and truncation lookups by issue cycle
+        self.owner_writes = {}
+        self.trunc_lookups = deque()
+
     # ==========================================================================
     # Setup
     # ==========================================================================
@@ -325,8 +329,11 @@ class PipeBench:
             self.apply(self.model.done(event))
         elif owned:
             event = f.OWNED_EVT.unpack(value(dut.o_owned_evt))
-            if (event["group"], event["seq"]) != self.model.owner[event["slot"]]:
-                self.error(f"owner lookup {event} against {self.model.owner[event['slot']]}")
+            owner = self.model.owner[event["slot"]]
+            if event["kind"] == m.SLOT_TRUNCATED:
+                owner = self.truncation_owner(event)
+            if (event["group"], event["seq"]) != owner:
+                self.error(f"owner lookup {event} against {owner}")
             self.apply(self.model.slot_event(event))
         elif timer:
             event = self.timer_queue.popleft()
@@ -351,7 +358,7 @@ class PipeBench:
             ready = value(dut.o_trunc_ready)
             for port in range(PORTS):
                 if self.trunc_queue[port] and (ready >> port) & 1:
-                    self.trunc_queue[port].popleft()
+                    self.trunc_lookups.append((self.cycle, self.trunc_queue[port].popleft()))
 
         self.check_outputs()
 
@@ -363,6 +370,32 @@ class PipeBench:
             self.check_due.append(self.cycle + CHECK_DELAY)
         while len(self.check_due) > len(self.model.checks):
             self.check_due.pop()
+
+    def owner_at(self, slot, cycle):
+        """Owner of a slot as the table holds it for a lookup in this cycle.
+        An allocation writes the table in its write-back cycle, and a lookup
+        in that cycle sees the new owner."""
+        owner, written = (0, 0), -1
+        for write_cycle, new_owner in self.owner_writes.get(slot, ()):
+            if written < write_cycle <= cycle:
+                owner, written = new_owner, write_cycle
+        return owner
+
+    def log_alloc(self, slot, grant_cycle):
+        self.owner_writes.setdefault(slot, []).append((grant_cycle + FLIGHT,
+                                                       self.model.owner[slot]))
+
+    def truncation_owner(self, event):
+        """Truncation lookups leave in the order of their handshakes. An event
+        of an older generation may meet an allocation of its slot, so it is
+        checked against the owner at its lookup."""
+        if not self.trunc_lookups:
+            self.error(f"truncation event {event} without a handshake")
+            return None
+        cycle, taken = self.trunc_lookups.popleft()
+        if (taken["slot"], taken["gen"]) != (event["slot"], event["gen"]):
+            self.error(f"truncation event {event}, expected {taken}")
+        return self.owner_at(event["slot"], cycle)
 
     def check_round_robin(self, port, valid):
         last = getattr(self, "last_hdr_port", PORTS - 1)
@@ -388,6 +421,8 @@ class PipeBench:
         if out.rsp is not None:
             self.expect_rsp.append(out.rsp)
         self.model_counts.update(out.counts)
+        if out.alloc is not None:
+            self.log_alloc(out.alloc, self.cycle)
         if out.detach is not None:
             slot = out.detach
             self.detach_snapshot[slot] = list(self.released_count)

@@ -137,6 +137,8 @@ class AllocBench(PipeBench):
         self.expect_ctrl.extend(items)
         self.model_counts.subtract(out.counts)
         self.model_counts.update(alt_out.counts)
+        if alt_out.alloc is not None:
+            self.log_alloc(alt_out.alloc, fork.cycle)
 
         # Group checks that the header owes, due a fixed time after its grant
         due = fork.cycle + CHECK_DELAY
