@@ -415,6 +415,46 @@ idle cycle. The holding register and the truncation sources are granted
 round robin, and the granted event is looked up in an owner table that maps
 a slot to its group and sequence before it enters arbitration.
 
+Table reads
+-----------
+
+Each table of the pipeline is read one cycle ahead of the stage that uses
+the data, and the data is used in that stage only. A row that is written in
+the cycle of its read is taken from a register beside the RAM, because the
+RAM returns undefined data for it. The rule of each table is listed in the
+following table.
+
+=============  ============  ==========  ==========================================
+Table          Read          Data used   Row written in the read cycle
+=============  ============  ==========  ==========================================
+Group context  P1            P2          Write-back of that cycle, registered
+                                         (``ctx_written_at_read``)
+Slot track     P4            P5          Write-back of the event two stages ahead
+                                         (``hit_prev`` in ``inr_track_decide``)
+Slot return    Every cycle   Next cycle  Pushed entry, registered (``head_bypass_r``)
+Free ring      Prefetch      Next cycle  Does not occur. A push needs an owned slot
+                                         or the sweep, so the ring is never full
+                                         when it meets a read
+Owner          Lookup        Next cycle  Owner of an allocation in that cycle,
+                                         registered (``owner_bypass_r``)
+=============  ============  ==========  ==========================================
+
+An owner lookup can wait in its register while inr_ctx grants events of
+higher priority. Its result is then kept in ``owner_hold_r`` from the cycle
+after the read (``owner_held``), so an allocation of the slot during the wait
+does not change it. An allocation writes the owner table in its write-back
+stage P6, and a lookup in that cycle already sees the new owner. A
+truncation event of an older generation therefore carries the slot's
+previous or new owner depending on the cycle of its lookup, and the pipeline
+ignores it in both cases because the track entry holds another generation.
+
+The initialization sweeps of the context, track and owner tables run while
+no event is granted. The prefetch can read the free ring during its sweep,
+but only rows that were swept in earlier cycles. A destroy is a single context
+write-back through the pipeline and has no sweep of its own. In the pipeline
+bench, every bypass and the owner hold occur in test_reads_that_meet_writes,
+which checks the outputs against the model (make test BENCH=pipe).
+
 Egress
 ======
 
