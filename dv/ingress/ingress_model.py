@@ -18,6 +18,7 @@ OPC_ABORT = 4
 OPC_NACK = 5
 
 FP32, BF16, FP16, E4M3, E5M2, INT32 = range(6)
+GROUP_TYPES = (FP32, BF16, FP16, E4M3, E5M2, INT32)
 ELEM_BYTES = {FP32: 4, BF16: 2, FP16: 2, E4M3: 1, E5M2: 1, INT32: 4}
 NARROW_NUMPY = {
     BF16: (np.uint16, ml_dtypes.bfloat16, 7),
@@ -285,7 +286,7 @@ def model_packet(beats):
 
 def expected_beats(result, decision):
     """Element beats and the truncation flag released for a decision."""
-    action, slot, gen, child = decision
+    action, slot, gen, child, group_type = decision
     if not result.has_payload or action == DEC_DROP:
         return [], False
     size = ELEM_BYTES[result.dtype]
@@ -304,7 +305,7 @@ def expected_beats(result, decision):
         final = index == total - 1
         beats.append(dict(
             slot=slot, gen=gen, beat=index, op=result.op, is_int=int(result.dtype == INT32),
-            store=int(action == DEC_STORE), child_count=child,
+            dtype=group_type, store=int(action == DEC_STORE), child_count=child,
             poison=int(min(first + LANES, count) > present), strb=1, stai=0,
             endi=(count - 1) % LANES if final else LANES - 1, last=3 if final else 0,
             lanes=chunk))

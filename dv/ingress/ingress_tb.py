@@ -10,8 +10,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from ingress_model import (
-    COUNT_T, DEC_DROP, DEC_MERGE, DEC_STORE, DECISION_T, FAULT_T, HDR_T, SLOT_EVT_T,
-    SLOT_EVT_TRUNCATED, expected_beats, model_packet, unpack_beat)
+    COUNT_T, DEC_DROP, DEC_MERGE, DEC_STORE, DECISION_T, FAULT_T, GROUP_TYPES, HDR_T,
+    SLOT_EVT_T, SLOT_EVT_TRUNCATED, expected_beats, model_packet, unpack_beat)
 
 CLOCK_NS = 2
 
@@ -24,12 +24,17 @@ def value(signal):
 
 
 def random_decision(rng, result):
-    """Event pipeline stand-in: header-only packets are always dropped."""
+    """Event pipeline stand-in: header-only packets are always dropped.
+
+    The group type is drawn apart from the packet's own type, because the
+    ingress stamps the decision's type without comparing the two.
+    """
     if not result.has_payload:
         action = DEC_DROP
     else:
         action = rng.choice([DEC_MERGE, DEC_MERGE, DEC_STORE, DEC_DROP])
-    return (action, rng.randrange(512), rng.randrange(16), rng.randrange(1, 65))
+    return (action, rng.randrange(512), rng.randrange(16), rng.randrange(1, 65),
+            rng.choice(GROUP_TYPES))
 
 
 class IngressBench:
@@ -161,8 +166,9 @@ class IngressBench:
         if self.decisions and self.decisions[0][0] <= self.cycle:
             _, decision = self.decisions.popleft()
             dut.i_dec_valid.value = 1
-            dut.i_dec.value = DECISION_T.pack(action=decision[0], slot=decision[1],
-                                              gen=decision[2], child_count=decision[3])
+            action, slot, gen, child_count, group_type = decision
+            dut.i_dec.value = DECISION_T.pack(action=action, slot=slot, gen=gen,
+                                              child_count=child_count, dtype=group_type)
         else:
             dut.i_dec_valid.value = 0
 

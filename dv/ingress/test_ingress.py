@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ingress_model import (
     BEAT_BYTES, BF16, DEC_DROP, DEC_MERGE, DEC_STORE, E4M3, E5M2, ELEM_BYTES, FP16, FP32,
-    HDR_BYTES, INT32, OPC_ABORT, OPC_CONTRIBUTION, OPC_NACK, OPC_RESULT, OPC_RETX_REQUEST,
+    GROUP_TYPES, HDR_BYTES, INT32, OPC_ABORT, OPC_CONTRIBUTION, OPC_NACK, OPC_RESULT, OPC_RETX_REQUEST,
     Header, crc32c, encode_elements, frame)
 from ingress_tb import IngressBench, value
 
@@ -216,7 +216,8 @@ async def test_random_fp32_int32(dut):
 async def test_element_counts(dut):
     """Every element count from 1 to 1,024 back to back."""
     bench = await setup(dut, "counts", dec_latency=(8, 12),
-                        decide=lambda result: (DEC_MERGE, result.elem_count % 512, 3, 4))
+                        decide=lambda result: (DEC_MERGE, result.elem_count % 512, 3, 4,
+                                               result.elem_count % 6))
     rng = bench.rng
     for count in range(1, 1025):
         bench.send(payload_packet(rng, dtype=FP32 if count % 3 else INT32, count=count))
@@ -286,7 +287,8 @@ async def test_drop_decisions(dut):
 
     def decide(result):
         action = DEC_DROP if not result.has_payload or rng.random() < 0.6 else DEC_STORE
-        return (action, rng.randrange(512), rng.randrange(16), rng.randrange(1, 65))
+        return (action, rng.randrange(512), rng.randrange(16), rng.randrange(1, 65),
+                rng.choice(GROUP_TYPES))
 
     bench.decide = decide
     for _ in range(150):
@@ -380,7 +382,7 @@ async def test_length_errors(dut):
     """Short, ragged and non-contiguous beats, on the header and after it."""
     bench = await setup(dut, "lenerr", gap_prob=0.1, dec_latency=(2, 20),
                         decide=lambda result: (DEC_MERGE if result.has_payload else DEC_DROP,
-                                               7, 2, 9))
+                                               7, 2, 9, result.dtype))
     rng = bench.rng
     all_ones = (1 << BEAT_BYTES) - 1
     for _ in range(4):
@@ -473,7 +475,7 @@ async def test_fault_queue_full(dut):
 async def measure_rate(dut, name, dtype, count, packets):
     """Cycles taken at the input and at the beat output."""
     bench = await setup(dut, name, dec_latency=(10, 10),
-                        decide=lambda result: (DEC_MERGE, 5, 1, 4))
+                        decide=lambda result: (DEC_MERGE, 5, 1, 4, dtype))
     rng = bench.rng
     for _ in range(packets):
         bench.send(payload_packet(rng, dtype=dtype, count=count, opcode=OPC_CONTRIBUTION))
