@@ -168,6 +168,7 @@ module inr_ingress_align
   logic        [    INDEX_W-1:0] rd_ptr_r;
   logic        [    COUNT_W-1:0] count_r;
   logic                          read_ram_r;
+  logic        [            1:0] ram_rd_en;
   logic        [AXIS_DATA_W-1:0] ram_rd_data[          2];
 
   always_ff @(posedge i_clk) begin
@@ -187,13 +188,18 @@ module inr_ingress_align
     if (i_read) read_ram_r <= rd_ptr_r[0];
   end
 
+  // An entry is counted, and so read, only from the cycle after its RAM
+  // write. Entry credits keep a write off every entry still queued, so a
+  // read never meets a write of its own row.
   for (genvar ram = 0; ram < 2; ram++) begin : g_ram
+    assign ram_rd_en[ram] = i_read && rd_ptr_r[0] == ram[0];
+
     inr_ram_1r1w #(
         .DEPTH(RAM_DEPTH),
         .WIDTH(AXIS_DATA_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_rd_en  (i_read && rd_ptr_r[0] == ram[0]),
+        .i_rd_en  (ram_rd_en[ram]),
         .i_rd_addr(rd_ptr_r[INDEX_W-1:1]),
         .o_rd_data(ram_rd_data[ram]),
         .i_wr_en  (ram_wr_en_r[ram]),
@@ -222,6 +228,19 @@ module inr_ingress_align
 
   a_two_writes_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_wr_en_r == 2'b11 |-> push_r == 2'd2);
+
+  for (genvar ram = 0; ram < 2; ram++) begin : g_ram_check
+    a_read_row_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ram_rd_en[ram] && ram_wr_en_r[ram] |-> rd_ptr_r[INDEX_W-1:1] != ram_wr_addr_r[ram]);
+  end
+
+  logic read_beside_write;
+
+  assign read_beside_write = |(ram_rd_en & ram_wr_en_r);
+
+  c_read_beside_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) read_beside_write);
 `endif
 
 endmodule

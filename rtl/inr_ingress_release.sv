@@ -392,6 +392,12 @@ module inr_ingress_release
 
   a_trunc_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trunc_push |-> trunc_space);
+
+  // Queue data is taken only in the cycle after its read
+  a_read_data_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r && !r1_pad_r |-> $past(
+      o_read
+  ));
 `endif
 
 endmodule

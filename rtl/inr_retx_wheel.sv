@@ -72,6 +72,7 @@ module inr_retx_wheel
   time_t               rearm_deadline_nxt;
 
   logic                arm_write;
+  logic                visit_collide;
   logic                visit_hit;
   logic                read_hit;
   logic                check_hit;
@@ -213,6 +214,11 @@ module inr_retx_wheel
 
   assign arm_write = i_arm_valid && !i_arm_disarm;
 
+  // An arm of the visited row reads undefined data from the entry RAM, and
+  // the visit is dropped as touched. A re-arm always trails the visit by
+  // three entries, so it never meets a read of its row.
+  assign visit_collide = arm_write && i_arm_addr == visit_addr_r;
+
   inr_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
@@ -272,6 +278,16 @@ module inr_retx_wheel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind |=> visit_addr_r == $past(
       check_addr_r
   ) && !read_valid_r && !check_valid_r);
+
+  a_collided_visit_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_collide |=> !read_valid_r);
+
+  a_rearm_clear_of_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rearm_valid_r |-> rearm_addr_r != visit_addr_r);
+
+  c_visit_collide :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) visit_collide);
 
   a_last_not_rearmed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fired && check_last_r |-> !rearm_valid_nxt);

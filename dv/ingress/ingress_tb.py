@@ -80,6 +80,7 @@ class IngressBench:
         self.beats_out = 0
         self.first_beat_cycle = None
         self.beats_expected = 0
+        self.reads_beside_writes = 0
 
         # Ready levels this cycle
         self.beat_ready = 0
@@ -272,6 +273,9 @@ class IngressBench:
         pulses = COUNT_T.unpack(value(dut.o_count))
         for name, bit in pulses.items():
             self.counts[name] += bit
+
+        # Payload queue read in a cycle that writes the same RAM
+        self.reads_beside_writes += value(dut.u_align.read_beside_write)
 
     @staticmethod
     def describe(beat):

@@ -263,6 +263,8 @@ async def test_back_to_back(dut):
             bench.send(payload_packet(rng, dtype=rng.choice(PAYLOAD_TYPES)))
     await bench.drain()
     bench.check()
+    dut._log.info(f"{bench.reads_beside_writes} queue reads beside a write of the same RAM")
+    assert bench.reads_beside_writes > 0, "no queue read beside a write of the same RAM"
 
 
 @cocotb.test()

@@ -56,6 +56,7 @@ class RetxBench:
         self.ready = lambda cycle: True
         self.arms = lambda cycle: None
         self.on_event = None
+        self.visit_collisions = {False: 0, True: 0}
 
     async def start(self, timeout=4096, retention=16384):
         dut = self.dut
@@ -111,6 +112,10 @@ class RetxBench:
         dut.i_arm.value = pack(ARM_FIELDS, arm) if arm else self.rng.getrandbits(44)
         dut.i_timer_ready.value = int(ready)
         await ReadOnly()
+
+        # Visits that read a row as an arm writes it
+        self.visit_collisions[False] += int(dut.u_slot_wheel.visit_collide.value)
+        self.visit_collisions[True] += int(dut.u_group_wheel.visit_collide.value)
 
         valid = int(dut.o_timer_valid.value)
         event = unpack(EVENT_FIELDS, int(dut.o_timer.value)) if valid else None
@@ -584,6 +589,11 @@ async def arm_meets_visit(dut, seed, kind, wheels):
             assert (per_group, address, second_fire) in seen, (
                 f"entry {address} of the {wheel} wheel, armed again at offset {offset},"
                 f" did not fire at cycle {second_fire}")
+    dut._log.info("visits that met an arm of their row: %d slot, %d group",
+                  bench.visit_collisions[False], bench.visit_collisions[True])
+    for per_group in wheels:
+        wheel = "group" if per_group else "slot"
+        assert bench.visit_collisions[per_group], f"no arm met a visit of the {wheel} wheel"
 
 
 async def find_phase(bench):
