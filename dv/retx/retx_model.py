@@ -76,9 +76,13 @@ class Deadline:
         return {"kind": kind, "slot": self.address, **self.tags}
 
     def window(self):
-        """Cycles in which the event may become valid, held output aside."""
+        """Cycles in which the event may become valid, held output aside.
+
+        The event is due no later than the nominal deadline, and at most one
+        visit period and the event latency before it.
+        """
         period = period_of(self.per_group)
-        return self.nominal - period - EVENT_LATENCY, self.nominal + period
+        return self.nominal - period - EVENT_LATENCY, self.nominal
 
 
 @dataclass
