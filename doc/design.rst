@@ -93,6 +93,14 @@ at least two queue entries are free and, at the start of a packet, a
 descriptor is free. Descriptors, decisions and the header queue are eight
 deep, the fault-record queue four and the truncation-event queue two.
 
+An entry is written to its payload queue RAM one cycle after its beat reaches
+the realignment stage, and it is counted, and so can be read, from the cycle
+after that write. The entry credits keep every write off the entries still
+queued, so a read never meets a write of its own row and no bypass is needed.
+The release uses read data only in the cycle after the read, and an entry
+that makes several internal beats is read once for each. The assertions
+a_read_row_not_written and a_read_data_fresh check the two rules.
+
 Crossbar
 ========
 
@@ -617,6 +625,17 @@ A due entry that cannot fire because the event register is still held makes
 the wheel rewind to that entry and read it again. The wheel therefore waits
 while the event pipeline takes no timer events, and no deadline is passed
 over. The assertion a_due_held checks the rewind.
+
+The RAMs of a wheel are read at the visit address in every cycle, and the
+data is used only in the cycle after the read. An arm can write the visited
+row at the read edge, which gives undefined data. Such a visit is dropped, as
+is every visit whose entry is armed or re-armed while it is in flight, and
+the entry is checked again on the next turn. Every delay that the register
+file allows is longer than the lead of its wheel (514 cycles for slots and
+1,026 for groups), so a dropped visit could not have fired its entry. A
+re-arm is written three entries behind the visit and never meets a read of
+its row. The assertions a_collided_visit_dropped and a_rearm_clear_of_visit
+check both cases.
 
 Register File and Faults
 ========================
