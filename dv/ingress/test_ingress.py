@@ -9,8 +9,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ingress_model import (
     BEAT_BYTES, BF16, DEC_DROP, DEC_MERGE, DEC_STORE, E4M3, E5M2, ELEM_BYTES, FP16, FP32,
-    GROUP_TYPES, HDR_BYTES, INT32, OPC_ABORT, OPC_CONTRIBUTION, OPC_NACK, OPC_RESULT, OPC_RETX_REQUEST,
-    Header, crc32c, encode_elements, frame)
+    GROUP_TYPES, HDR_BYTES, INT32, OPC_ABORT, OPC_CONTRIBUTION, OPC_NACK, OPC_RESULT,
+    OPC_RETX_REQUEST, Header, crc32c, encode_elements, frame)
 from ingress_tb import IngressBench, value
 
 NARROW = [BF16, FP16, E4M3, E5M2]
