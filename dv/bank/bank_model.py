@@ -5,6 +5,8 @@
 from collections import defaultdict
 from dataclasses import dataclass, field
 
+import ml_dtypes
+import numpy as np
 import softfloatpy as sf
 
 # ==============================================================================
@@ -17,6 +19,9 @@ WORDS_PER_SLOT = 8
 MASK32 = 0xFFFF_FFFF
 
 OP_SUM, OP_MIN, OP_MAX = 0, 1, 2
+
+DT_FP32, DT_BF16, DT_FP16, DT_E4M3, DT_E5M2, DT_INT32 = range(6)
+NARROW_TYPES = (DT_BF16, DT_FP16, DT_E4M3, DT_E5M2)
 
 FLAG_INVALID = 8
 FLAG_OVERFLOW = 4
@@ -181,6 +186,54 @@ def merge_lanes(op, is_int, acc, data):
 
 
 # ==============================================================================
+# Narrowing flags (softfloatpy for BF16 and FP16, ml_dtypes for FP8)
+# ==============================================================================
+
+SOFT_NARROW = {DT_BF16: sf.f32_to_bf16, DT_FP16: sf.f32_to_f16}
+
+# numpy type and largest finite magnitude
+FP8_FORMATS = {
+    DT_E4M3: (ml_dtypes.float8_e4m3fn, 448.0),
+    DT_E5M2: (ml_dtypes.float8_e5m2, 57344.0),
+}
+
+
+def narrow_lane_flags(dtype, bits):
+    """Flags raised by narrowing one FP32 lane to the type."""
+    if dtype not in NARROW_TYPES:
+        return 0
+    if is_nan(bits):
+        return FLAG_INVALID
+
+    if dtype in SOFT_NARROW:
+        sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+        sf.set_exception_flags(0)
+        SOFT_NARROW[dtype](to_f32(bits))
+        return soft_flags() & (FLAG_OVERFLOW | FLAG_INEXACT)
+
+    if bits & 0x7FFF_FFFF == 0x7F80_0000:
+        return FLAG_SATURATED if dtype == DT_E4M3 else 0
+
+    # ml_dtypes rounds past the range to NaN (E4M3) or infinity (E5M2),
+    # where the engine saturates instead
+    numpy_type, largest = FP8_FORMATS[dtype]
+    value = np.array([bits], dtype=np.uint32).view(np.float32)
+    with np.errstate(over="ignore", invalid="ignore"):
+        back = value.astype(numpy_type).astype(np.float32)[0]
+    if not np.isfinite(back) or abs(float(back)) > largest:
+        return FLAG_SATURATED | FLAG_INEXACT
+    return FLAG_INEXACT if back != value[0] else 0
+
+
+def narrow_flags(dtype, lanes, last=LANES - 1):
+    """OR of the narrowing flags of lanes 0 to last."""
+    flags = 0
+    for bits in lanes[:last + 1]:
+        flags |= narrow_lane_flags(dtype, bits)
+    return flags
+
+
+# ==============================================================================
 # Bank model
 # ==============================================================================
 
@@ -210,6 +263,7 @@ class Expected:
     poison: int
     flags: int
     data: list
+    narrowed: int = 0
     optional: bool = False
     seen: bool = False
     dropped: bool = False
@@ -292,6 +346,7 @@ class BankModel:
         if not beat.get("strb", 1):
             return True
         key = (slot, index)
+        narrowed = 0
         if beat["store"]:
             self.errors.pop(key, None)
             new = WordState(list(beat["data"]), beat["child_count"], beat["poison"], 1, 0, 1)
@@ -302,8 +357,11 @@ class BankModel:
             count = (old.count + 1) & 0x7F
             reached = count == beat["child_count"]
             poison = old.poison | beat["poison"] | int(lost)
-            new = WordState(data, count, poison, old.final | int(reached), old.flags | flags,
-                            old.stored)
+            if reached:
+                narrowed = narrow_flags(beat.get("dtype", DT_FP32), data,
+                                        beat.get("endi", LANES - 1))
+            new = WordState(data, count, poison, old.final | int(reached),
+                            old.flags | flags | narrowed, old.stored)
             event = bool(poison) if old.final else reached
             if lost:
                 self.poison_events.append((slot, gen))
@@ -311,7 +369,7 @@ class BankModel:
         self.history[key].append((cycle, new.copy()))
         if event:
             self.expected[key].append(
-                Expected(slot, gen, index, new.poison, new.flags, list(new.data))
+                Expected(slot, gen, index, new.poison, new.flags, list(new.data), narrowed)
             )
         return True
 

@@ -2,9 +2,10 @@
 # test_bank.py : accumulator bank and ALU against the bank model
 # ==============================================================================
 
+import math
 import random
 import struct
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -13,9 +14,11 @@ from cocotb.triggers import FallingEdge, ReadOnly
 import bench
 from env.memory import AccumulatorRam, check_bit, data_bit, meta_bit
 from bank_model import (
-    BEAT_META, FINAL_EVT, FINAL_BIT, LANES, META_CHECK_LSB, META_LSB, OP_MAX, OP_MIN,
-    OP_SUM, PAIR_BITS, PAIR_DATA_BITS, RDREQ, RDRSP, SLOT_EVT, SLOT_EVT_POISON, SLOT_FREE,
-    BankModel, bank_beats, pack, pack_lanes, unpack, unpack_lanes,
+    BEAT_META, DT_BF16, DT_E4M3, DT_E5M2, DT_FP16, DT_FP32, DT_INT32, FINAL_EVT, FINAL_BIT,
+    FLAG_INEXACT, FLAG_INVALID, FLAG_OVERFLOW, FLAG_SATURATED, LANES, META_CHECK_LSB,
+    META_LSB, NARROW_TYPES, OP_MAX, OP_MIN, OP_SUM, PAIR_BITS, PAIR_DATA_BITS, RDREQ, RDRSP,
+    SLOT_EVT, SLOT_EVT_POISON, SLOT_FREE, BankModel, bank_beats, narrow_flags,
+    narrow_lane_flags, pack, pack_lanes, unpack, unpack_lanes,
 )
 
 BANK_ID = bench.PARAMETERS["BANK_ID"]
@@ -81,11 +84,14 @@ def lanes_for(rng, op, is_int, exact=True):
 
 
 def make_beat(slot, gen, beat, op=OP_SUM, is_int=0, data=None, child_count=1, store=0,
-              poison=0, gap=0, strb=1):
+              poison=0, gap=0, strb=1, dtype=None, endi=LANES - 1):
+    if dtype is None:
+        dtype = DT_INT32 if is_int else DT_FP32
     return {
-        "slot": slot, "gen": gen, "beat": beat, "op": op, "is_int": is_int, "store": store,
-        "child_count": child_count, "poison": poison, "strb": strb, "stai": 0, "endi": 31,
-        "last": 0, "data": list(data if data is not None else [0] * LANES), "gap": gap,
+        "slot": slot, "gen": gen, "beat": beat, "op": op, "is_int": is_int, "dtype": dtype,
+        "store": store, "child_count": child_count, "poison": poison, "strb": strb, "stai": 0,
+        "endi": endi, "last": 0, "data": list(data if data is not None else [0] * LANES),
+        "gap": gap,
     }
 
 
@@ -936,3 +942,394 @@ async def test_fp_sum_bound(dut):
             bound = (count - 1) * 2.0 ** -24 * sum(abs(v) for v in values)
             error = abs(f32_value(result[lane]) - exact)
             assert error <= bound, f"{key} lane {lane}: error {error} over bound {bound}"
+
+
+# ==============================================================================
+# Narrowing flags
+# ==============================================================================
+
+INFINITY = 0x7F80_0000
+NEGATIVE_INFINITY = 0xFF80_0000
+QUIET_NAN = 0x7FC0_0000
+
+ALL_TYPES = NARROW_TYPES + (DT_FP32, DT_INT32)
+
+# Values that every type holds exactly, so they raise nothing
+BENIGN = [f32_bits(number) for number in (0.0, 1.0, -1.0, 0.5, -2.0, 3.0, -0.25)]
+
+FP32_LARGEST = float.fromhex("0x1.fffffep127")
+
+# Fraction bits, smallest normal exponent and largest finite value
+NARROW_RANGE = {
+    DT_BF16: (7, -126, float.fromhex("0x1.fep127")),
+    DT_FP16: (10, -14, 65504.0),
+    DT_E4M3: (3, -6, 448.0),
+    DT_E5M2: (2, -14, 57344.0),
+}
+
+ALL_FLAGS = (FLAG_SATURATED, FLAG_INEXACT, FLAG_OVERFLOW, FLAG_INVALID)
+FLAG_NAMES = {FLAG_SATURATED: "saturated", FLAG_INEXACT: "inexact",
+              FLAG_OVERFLOW: "overflow", FLAG_INVALID: "invalid"}
+
+
+def narrow_cases():
+    """FP32 values with the flags that the narrowing table gives them."""
+    value = f32_bits
+    inexact = FLAG_INEXACT
+    overflow = FLAG_OVERFLOW | FLAG_INEXACT
+    saturated = FLAG_SATURATED | FLAG_INEXACT
+    return {
+        DT_BF16: [
+            (value(1.5), 0), (value(1 + 2 ** -8), inexact), (0x7F7F_7FFF, inexact),
+            (0x7F7F_8000, overflow), (0xFF7F_FFFF, overflow), (value(2 ** -133), 0),
+            (value(2 ** -135), inexact), (0x0000_0001, inexact), (INFINITY, 0),
+            (NEGATIVE_INFINITY, 0), (QUIET_NAN, FLAG_INVALID),
+        ],
+        DT_FP16: [
+            (value(65504.0), 0), (value(65519.0), inexact), (value(65520.0), overflow),
+            (value(-1.0e5), overflow), (value(1 + 2 ** -11), inexact), (value(2 ** -24), 0),
+            (value(2 ** -25), inexact), (INFINITY, 0), (NEGATIVE_INFINITY, 0),
+            (QUIET_NAN, FLAG_INVALID),
+        ],
+        DT_E4M3: [
+            (value(448.0), 0), (value(-464.0), inexact), (value(465.0), saturated),
+            (value(-1000.0), saturated), (0x7F7F_FFFF, saturated), (value(1.0625), inexact),
+            (value(2 ** -9), 0), (value(2 ** -11), inexact), (INFINITY, FLAG_SATURATED),
+            (NEGATIVE_INFINITY, FLAG_SATURATED), (QUIET_NAN, FLAG_INVALID),
+        ],
+        DT_E5M2: [
+            (value(57344.0), 0), (value(61439.0), inexact), (value(-61440.0), saturated),
+            (value(1.0e6), saturated), (value(1.125), inexact), (value(2 ** -16), 0),
+            (value(2 ** -18), inexact), (INFINITY, 0), (NEGATIVE_INFINITY, 0),
+            (QUIET_NAN, FLAG_INVALID),
+        ],
+        DT_FP32: [
+            (QUIET_NAN, 0), (0x7F7F_FFFF, 0), (INFINITY, 0), (value(1 + 2 ** -23), 0),
+            (0x0000_0001, 0),
+        ],
+        DT_INT32: [(QUIET_NAN, 0), (0x7F7F_FFFF, 0), (INFINITY, 0), (0xFFFF_FFFF, 0)],
+    }
+
+
+def raising_values(dtype):
+    """Values that raise a flag in the type, or in any narrow type for FP32 and INT32."""
+    types = [dtype] if dtype in NARROW_TYPES else NARROW_TYPES
+    return [bits for kind in types for bits, flags in narrow_cases()[kind] if flags]
+
+
+def check_table(cases):
+    """The reference must give every directed value its flags from the table."""
+    for dtype, values in cases.items():
+        for bits, flags in values:
+            got = narrow_lane_flags(dtype, bits)
+            assert got == flags, f"reference: type {dtype} {bits:#010x} gives {got:#x}, not {flags:#x}"
+
+
+def seen_narrowed(env, keys):
+    """Model events of the given words that were matched with narrowing flags."""
+    found = 0
+    for key in keys:
+        for expected in env.model.expected.get(key, []):
+            if expected.seen and not expected.poison and expected.narrowed:
+                found += 1
+    return found
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_directed(dut):
+    """Each narrowing flag of each type, alone and ORed, in final events and read-backs."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    cases = narrow_cases()
+    check_table(cases)
+
+    # One word per value, the value in a random lane inside endi and a
+    # raising value in every lane past it
+    words = []
+    for dtype, values in cases.items():
+        raising = raising_values(dtype)
+        for bits, flags in values + [(None, None)]:
+            lanes = [rng.choice(BENIGN) for _ in range(LANES)]
+            if bits is None:
+                # Every raising value of the type in one word
+                chosen = [value for value, _ in values]
+                endi = LANES - 1
+                for lane, value in zip(rng.sample(range(LANES), len(chosen)), chosen):
+                    lanes[lane] = value
+                flags = 0
+                for _, case_flags in values:
+                    flags |= case_flags
+            else:
+                lane = rng.randrange(LANES)
+                endi = rng.randint(lane, LANES - 1)
+                lanes[lane] = bits
+                for past in range(endi + 1, LANES):
+                    lanes[past] = rng.choice(raising)
+            words.append((dtype, lanes, endi, flags))
+
+    slots = iter(range(160, NUM_SLOTS))
+    slot, free_words = None, []
+    keys = []
+    for index, (dtype, lanes, endi, flags) in enumerate(words):
+        if not free_words:
+            slot = next(slots)
+            free_words = list(words_of(slot))
+        beat = free_words.pop(0)
+        # A sum from the identity, or a minimum or maximum of a value with
+        # itself, leaves every lane as sent
+        op = [OP_SUM, OP_MIN, OP_MAX][index % 3]
+        is_int = int(dtype == DT_INT32)
+        children = 1 if op == OP_SUM else 2
+        for _ in range(children):
+            env.send(make_beat(slot, 0, beat, op, is_int, lanes, children, dtype=dtype,
+                               endi=endi, gap=rng.choice([0, 0, 2])))
+        keys.append(((slot, beat), flags))
+    await env.drain()
+
+    for (slot, beat), flags in keys:
+        events = env.model.expected[(slot, beat)]
+        assert len(events) == 1 and events[0].narrowed == flags, \
+            f"model gives word {(slot, beat)} narrowing flags {events[0].narrowed:#x}, table {flags:#x}"
+        env.read(slot, beat, tag=slot & 7)
+    await env.drain()
+
+    # A store over a flagged word writes flags 0
+    stored = [key for key, flags in keys if flags][::3]
+    for slot, beat in stored:
+        env.send(make_beat(slot, 0, beat, OP_SUM, 0, raising_values(DT_E4M3)[:1] * LANES, 1,
+                           store=1, dtype=DT_E4M3))
+    await env.drain()
+    for slot, beat in stored:
+        env.read(slot, beat, tag=1)
+    await env.drain()
+    env.finish()
+    raised = sum(1 for _, flags in keys if flags)
+    assert seen_narrowed(env, [key for key, _ in keys]) == raised
+    dut._log.info(f"{len(keys)} words, {raised} with narrowing flags, "
+                  f"{env.event_checks} events and {env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_past_endi(dut):
+    """Lanes past endi raise nothing, the lane at endi does, and the final beat's endi counts."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+
+    # Each word is its type, operator, contributions as (lanes, endi) and
+    # whether its final value must raise narrowing flags
+    words = []
+    for dtype in NARROW_TYPES:
+        raising = raising_values(dtype)
+        for endi in [0, 1, 15, 30] + rng.sample(range(2, 30), 3):
+            lanes = [rng.choice(BENIGN) for _ in range(endi + 1)]
+            lanes += [rng.choice(raising) for _ in range(endi + 1, LANES)]
+            words.append((dtype, OP_SUM, [(lanes, endi)], False))
+            at_endi = list(lanes)
+            at_endi[endi] = rng.choice(raising)
+            words.append((dtype, OP_SUM, [(at_endi, endi)], True))
+
+        # The final merge's endi applies, not that of earlier merges
+        endi = rng.randint(0, 29)
+        lanes = [rng.choice(BENIGN) for _ in range(endi + 1)]
+        lanes += [rng.choice(raising) for _ in range(endi + 1, LANES)]
+        for op in (OP_MIN, OP_MAX):
+            words.append((dtype, op, [(lanes, LANES - 1), (lanes, endi)], False))
+            words.append((dtype, op, [(lanes, endi), (lanes, LANES - 1)], True))
+
+    slots = iter(range(180, NUM_SLOTS))
+    slot, free_words = None, []
+    keys = []
+    for dtype, op, contributions, raises in words:
+        lanes, _ = contributions[-1]
+        assert narrow_flags(dtype, lanes) != 0, "the word has no raising lane past endi"
+        if not free_words:
+            slot = next(slots)
+            free_words = list(words_of(slot))
+        beat = free_words.pop(0)
+        for lanes, endi in contributions:
+            env.send(make_beat(slot, 0, beat, op, 0, lanes, len(contributions), dtype=dtype,
+                               endi=endi, gap=rng.choice([0, 0, 1, 5])))
+        keys.append(((slot, beat), raises))
+    await env.drain()
+
+    for (slot, beat), raises in keys:
+        events = env.model.expected[(slot, beat)]
+        assert len(events) == 1 and bool(events[0].narrowed) == raises, \
+            f"model gives word {(slot, beat)} narrowing flags {events[0].narrowed:#x}"
+        env.read(slot, beat, tag=2)
+    await env.drain()
+    env.finish()
+    assert seen_narrowed(env, [key for key, _ in keys]) == sum(raises for _, raises in keys)
+    dut._log.info(f"{len(keys)} words, {env.event_checks} events and {env.rsp_checks} "
+                  f"read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_final_only(dut):
+    """Partial results that would raise narrowing flags leave none when the final value does not."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    cases = narrow_cases()
+
+    # Sum X, -X, then a benign value. Minimum of a large positive X, -1 and
+    # 0.5, and maximum of a large negative X, 1 and -0.5. Every merge is exact.
+    words = []
+    for dtype in NARROW_TYPES:
+        finite = [bits for bits, flags in cases[dtype] if flags and bits & 0x7F80_0000 != INFINITY]
+        unbounded = [bits for bits, flags in cases[dtype] if flags and bits & 0x7FC0_0000 != QUIET_NAN]
+        partial = [rng.choice(finite) for _ in range(LANES)]
+        words.append((dtype, OP_SUM, [partial, [bits ^ 0x8000_0000 for bits in partial],
+                                      [rng.choice(BENIGN) for _ in range(LANES)]]))
+        partial = [rng.choice(unbounded) & 0x7FFF_FFFF for _ in range(LANES)]
+        words.append((dtype, OP_MIN, [partial, [f32_bits(-1.0)] * LANES,
+                                      [f32_bits(0.5)] * LANES]))
+        partial = [rng.choice(unbounded) | 0x8000_0000 for _ in range(LANES)]
+        words.append((dtype, OP_MAX, [partial, [f32_bits(1.0)] * LANES,
+                                      [f32_bits(-0.5)] * LANES]))
+
+    slots = iter(range(230, NUM_SLOTS))
+    slot, free_words = None, []
+    keys = []
+    for dtype, op, contributions in words:
+        assert narrow_flags(dtype, contributions[0]) != 0
+        if not free_words:
+            slot = next(slots)
+            free_words = list(words_of(slot))
+        keys.append((slot, free_words.pop(0), dtype, op, contributions))
+
+    # Two merges, so every word holds a partial that would raise flags
+    for slot, beat, dtype, op, contributions in keys:
+        for lanes in contributions[:2]:
+            env.send(make_beat(slot, 0, beat, op, 0, lanes, 3, dtype=dtype,
+                               gap=rng.choice([0, 0, 3])))
+    await env.drain()
+    for slot, beat, _, _, _ in keys:
+        state = env.model.words[(slot, beat)]
+        assert state.count == 2 and state.flags == 0 and not state.final
+        env.read(slot, beat, tag=3)
+    await env.drain()
+
+    # The final merge, back to back with a read-back of each word
+    for slot, beat, dtype, op, contributions in keys:
+        env.send(make_beat(slot, 0, beat, op, 0, contributions[2], 3, dtype=dtype))
+        env.read(slot, beat, tag=4, gap=rng.randint(0, 12))
+    await env.drain()
+    for slot, beat, _, _, _ in keys:
+        events = env.model.expected[(slot, beat)]
+        assert len(events) == 1 and events[0].flags == 0
+        env.read(slot, beat, tag=5)
+    await env.drain()
+    env.finish()
+    assert env.event_checks == len(keys)
+    dut._log.info(f"{len(keys)} words, {env.rsp_checks} read-backs checked")
+
+
+def narrow_value(rng, dtype, exact):
+    """A lane value over the type's range and a little past both ends."""
+    fraction_bits, min_exponent, largest = NARROW_RANGE[dtype]
+    roll = rng.random()
+    if roll < 0.01:
+        return rng.choice([INFINITY, NEGATIVE_INFINITY, QUIET_NAN])
+    if roll < 0.05 and not exact:
+        return rng.choice(raising_values(dtype))
+    top = int(math.floor(math.log2(largest)))
+    if roll < 0.09 and not exact:
+        # Within about an ulp of the largest finite value, either side
+        magnitude = largest + rng.uniform(-1.0, 1.5) * 2.0 ** (top - fraction_bits)
+        return f32_bits(rng.choice([-1.0, 1.0]) * min(magnitude, FP32_LARGEST))
+    exponent = min(rng.randint(min_exponent - fraction_bits - 2, top + 1), 127)
+    kept = fraction_bits if exact or rng.random() < 0.4 else 23
+    fraction = rng.getrandbits(kept)
+    if exact:
+        # Inside the normal range, so the value is held exactly
+        exponent = min(max(exponent, min_exponent), top)
+        if exponent == top:
+            fraction = min(fraction, int((largest / 2.0 ** top - 1) * 2 ** kept))
+    magnitude = (1 + fraction / 2 ** kept) * 2.0 ** exponent
+    return f32_bits(rng.choice([-1.0, 1.0]) * magnitude)
+
+
+def random_narrow_lanes(rng, dtype, op, mode):
+    if dtype == DT_INT32:
+        return int_lanes(rng)
+    if dtype == DT_FP32:
+        if mode == "exact":
+            return lanes_for(rng, op, 0)
+        kind = rng.choice(NARROW_TYPES)
+        return [narrow_value(rng, kind, False) for _ in range(LANES)]
+    if mode == "exact":
+        return [narrow_value(rng, dtype, True) for _ in range(LANES)]
+    if mode == "one":
+        lanes = [narrow_value(rng, dtype, True) for _ in range(LANES)]
+        lanes[rng.randrange(LANES)] = narrow_value(rng, dtype, False)
+        return lanes
+    return [narrow_value(rng, dtype, False) for _ in range(LANES)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_random(dut):
+    """Random types, operators, child counts, endi and values, interleaved, with read-backs."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    word_types = {}
+
+    for _ in range(32):
+        pending = []
+        slots = rng.sample(range(NUM_SLOTS), 3)
+        for slot in slots:
+            gen = env.model.gen[slot]
+            for beat in rng.sample(words_of(slot), 3):
+                dtype = rng.choice(ALL_TYPES)
+                op = rng.choice([OP_SUM, OP_MIN, OP_MAX])
+                is_int = int(dtype == DT_INT32)
+                children = rng.randint(1, 6)
+                endi = LANES - 1 if rng.random() < 0.4 else rng.randrange(LANES)
+                mode = rng.choice(["exact", "one", "one", "random"])
+                word_types[(slot, gen, beat)] = (dtype, endi)
+                beats = [make_beat(slot, gen, beat, op, is_int,
+                                   random_narrow_lanes(rng, dtype, op, mode), children,
+                                   dtype=dtype, endi=endi) for _ in range(children)]
+                if rng.random() < 0.15:
+                    beats.append(make_beat(slot, gen, beat, op, is_int,
+                                           random_narrow_lanes(rng, dtype, op, "random"),
+                                           children, store=1, dtype=dtype, endi=endi))
+                pending.append(beats)
+        while any(pending):
+            beat = rng.choice([queue for queue in pending if queue]).pop(0)
+            beat["gap"] = 0 if rng.random() < 0.7 else rng.randint(1, 12)
+            env.send(beat)
+            if rng.random() < 0.2:
+                slot = rng.choice(slots)
+                env.read(slot, rng.choice(words_of(slot)), tag=rng.getrandbits(3),
+                         gap=rng.randint(0, 4))
+        await env.drain()
+        for slot in slots:
+            await env.free(slot, (env.model.gen[slot] + 1) & 0xF)
+    env.finish()
+
+    # The stimulus must have reached every flag of every type, and the endi mask
+    coverage = Counter()
+    for (slot, beat), queue in env.model.expected.items():
+        for expected in queue:
+            if not expected.seen or expected.poison:
+                continue
+            dtype, endi = word_types[(slot, expected.gen, beat)]
+            for flag in ALL_FLAGS:
+                if expected.narrowed & flag:
+                    coverage[(dtype, FLAG_NAMES[flag])] += 1
+            if dtype in NARROW_TYPES:
+                if narrow_flags(dtype, expected.data) != expected.narrowed:
+                    coverage["masked past endi"] += 1
+    dut._log.info("narrowing coverage: %s", dict(sorted(coverage.items(), key=str)))
+    for dtype in NARROW_TYPES:
+        raised = ["inexact", "invalid"]
+        raised += ["saturated"] if dtype in (DT_E4M3, DT_E5M2) else ["overflow"]
+        for name in raised:
+            assert coverage[(dtype, name)] >= 3, f"type {dtype} {name} reached {coverage[(dtype, name)]} times"
+    assert coverage["masked past endi"] >= 10
+    dut._log.info(f"{len(env.accept_cycles)} beats, {env.event_checks} final events, "
+                  f"{env.rsp_checks} read-backs checked")
