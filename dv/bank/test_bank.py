@@ -1087,12 +1087,10 @@ async def test_narrow_flags_directed(dut):
         keys.append(((slot, beat), flags))
     await env.drain()
 
-    for (slot, beat), flags in keys:
-        events = env.model.expected[(slot, beat)]
-        assert len(events) == 1 and events[0].narrowed == flags, \
-            f"model gives word {(slot, beat)} narrowing flags {events[0].narrowed:#x}, table {flags:#x}"
+    for (slot, beat), _ in keys:
         env.read(slot, beat, tag=slot & 7)
     await env.drain()
+    model_flags = {key: [event.narrowed for event in env.model.expected[key]] for key, _ in keys}
 
     # A store over a flagged word writes flags 0
     stored = [key for key, flags in keys if flags][::3]
@@ -1104,6 +1102,11 @@ async def test_narrow_flags_directed(dut):
         env.read(slot, beat, tag=1)
     await env.drain()
     env.finish()
+
+    # The model must have given every word the flags of its table entry
+    for key, flags in keys:
+        assert model_flags[key] == [flags], \
+            f"model gives word {key} narrowing flags {model_flags[key]}, table {flags:#x}"
     raised = sum(1 for _, flags in keys if flags)
     assert seen_narrowed(env, [key for key, _ in keys]) == raised
     dut._log.info(f"{len(keys)} words, {raised} with narrowing flags, "
@@ -1154,13 +1157,15 @@ async def test_narrow_flags_past_endi(dut):
         keys.append(((slot, beat), raises))
     await env.drain()
 
-    for (slot, beat), raises in keys:
-        events = env.model.expected[(slot, beat)]
-        assert len(events) == 1 and bool(events[0].narrowed) == raises, \
-            f"model gives word {(slot, beat)} narrowing flags {events[0].narrowed:#x}"
+    for (slot, beat), _ in keys:
         env.read(slot, beat, tag=2)
     await env.drain()
     env.finish()
+
+    for key, raises in keys:
+        events = env.model.expected[key]
+        assert len(events) == 1 and bool(events[0].narrowed) == raises, \
+            f"model gives word {key} narrowing flags {events[0].narrowed:#x}"
     assert seen_narrowed(env, [key for key, _ in keys]) == sum(raises for _, raises in keys)
     dut._log.info(f"{len(keys)} words, {env.event_checks} events and {env.rsp_checks} "
                   f"read-backs checked")
@@ -1206,9 +1211,10 @@ async def test_narrow_flags_final_only(dut):
             env.send(make_beat(slot, 0, beat, op, 0, lanes, 3, dtype=dtype,
                                gap=rng.choice([0, 0, 3])))
     await env.drain()
+    partial = {}
     for slot, beat, _, _, _ in keys:
         state = env.model.words[(slot, beat)]
-        assert state.count == 2 and state.flags == 0 and not state.final
+        partial[(slot, beat)] = (state.count, state.flags, state.final)
         env.read(slot, beat, tag=3)
     await env.drain()
 
@@ -1218,11 +1224,12 @@ async def test_narrow_flags_final_only(dut):
         env.read(slot, beat, tag=4, gap=rng.randint(0, 12))
     await env.drain()
     for slot, beat, _, _, _ in keys:
-        events = env.model.expected[(slot, beat)]
-        assert len(events) == 1 and events[0].flags == 0
         env.read(slot, beat, tag=5)
     await env.drain()
     env.finish()
+    for slot, beat, _, _, _ in keys:
+        assert partial[(slot, beat)] == (2, 0, 0)
+        assert [event.flags for event in env.model.expected[(slot, beat)]] == [0]
     assert env.event_checks == len(keys)
     dut._log.info(f"{len(keys)} words, {env.rsp_checks} read-backs checked")
 
