@@ -6,6 +6,8 @@ import ml_dtypes
 import numpy as np
 import softfloatpy as sf
 
+from bank.bank_model import narrow_lane_flags
+
 LANES = 32
 LANE_MASK = (1 << 32) - 1
 QUIET_NAN = 0x7FC0_0000
@@ -185,3 +187,29 @@ def narrow(dtype, words):
         results.append(result)
         flags |= lane_flags
     return results, flags
+
+
+
+def lane_flag_list(dtype, results):
+    """Narrowing flags of every lane, from the bank model's reference.
+
+    This model's own narrowing must agree with it on every lane.
+    """
+    if dtype not in NARROW_FORMATS:
+        return [0] * len(results)
+    flags = []
+    for word in results:
+        reference = narrow_lane_flags(dtype, word)
+        _, own = narrow_lane(dtype, word)
+        assert reference == own, f"references differ: type {dtype} {word:08x}: {reference:04b} {own:04b}"
+        flags.append(reference)
+    return flags
+
+
+def lane_flags(dtype, results, lanes):
+    """OR of the narrowing flags of the lanes set in the lane mask."""
+    flags = 0
+    for lane, lane_flag in enumerate(lane_flag_list(dtype, results)):
+        if lanes >> lane & 1:
+            flags |= lane_flag
+    return flags

@@ -10,8 +10,11 @@ from dataclasses import dataclass
 import cocotb
 
 import alu_model as model
-from alu_model import LANES, OP_MAX, OP_MIN, OP_SUM
+from alu_model import (
+    DT_BF16, DT_E4M3, DT_E5M2, DT_FP16, DT_FP32, DT_INT32, LANES, OP_MAX, OP_MIN, OP_SUM,
+)
 from pipe_bench import RESET, PipeBench
+from test_narrow import boundary_words
 
 LATENCY = 5
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -23,6 +26,9 @@ LARGEST = 0x7F7F_FFFF
 ONE = 0x3F80_0000
 QUIET = 0x7FC0_0000
 SIGNALLING = 0x7FA0_0000
+
+NARROW_TYPES = (DT_BF16, DT_FP16, DT_E4M3, DT_E5M2)
+ALL_LANES = (1 << LANES) - 1
 
 
 def fp32(sign, exponent, fraction):
@@ -48,6 +54,28 @@ class Operation:
     store: bool
     acc: list
     data: list
+    dtype: int = None
+    lanes: int = None
+
+
+def random_dtype(rng, is_int):
+    """Mostly the type that the bank pairs with the operation, sometimes any."""
+    if rng.random() < 0.1:
+        return rng.choice(NARROW_TYPES + (DT_FP32, DT_INT32))
+    if is_int:
+        return DT_INT32
+    return rng.choice(NARROW_TYPES + NARROW_TYPES + (DT_FP32,))
+
+
+def random_lanes(rng):
+    roll = rng.random()
+    if roll < 0.2:
+        return ALL_LANES
+    if roll < 0.5:
+        return (1 << rng.randint(1, LANES)) - 1
+    if roll < 0.55:
+        return 0
+    return rng.getrandbits(LANES)
 
 
 class AluBench(PipeBench):
@@ -69,26 +97,36 @@ class AluBench(PipeBench):
         dut.i_store.value = self.rng.getrandbits(1)
         dut.i_acc.value = self.rng.getrandbits(32 * LANES)
         dut.i_data.value = self.rng.getrandbits(32 * LANES)
+        dut.i_dtype.value = self.rng.randrange(6)
+        dut.i_lanes.value = self.rng.getrandbits(LANES)
 
     def drive(self, operation):
         dut = self.dut
+        if operation.dtype is None:
+            operation.dtype = random_dtype(self.rng, operation.is_int)
+        if operation.lanes is None:
+            operation.lanes = random_lanes(self.rng)
         dut.i_valid.value = 1
         dut.i_op.value = operation.op
         dut.i_int.value = int(operation.is_int)
         dut.i_store.value = int(operation.store)
         dut.i_acc.value = model.pack_lanes(operation.acc)
         dut.i_data.value = model.pack_lanes(operation.data)
+        dut.i_dtype.value = operation.dtype
+        dut.i_lanes.value = operation.lanes
         results, flags = model.merge(operation.op, operation.is_int, operation.store, operation.acc, operation.data)
-        return operation, results, flags
+        narrowed = model.lane_flags(operation.dtype, results, operation.lanes)
+        return operation, results, flags, narrowed
 
     def output_valid(self):
         return int(self.dut.o_valid.value)
 
     def compare(self, step_index, expected):
         dut = self.dut
-        operation, results, flags = expected
+        operation, results, flags, narrowed = expected
         got_results = model.unpack_lanes(dut.o_result.value.to_unsigned())
         got_flags = dut.o_flags.value.to_unsigned()
+        got_narrowed = dut.o_merge_narrow_flags.value.to_unsigned()
         errors = []
         for lane in range(LANES):
             if got_results[lane] != results[lane]:
@@ -102,6 +140,16 @@ class AluBench(PipeBench):
             errors.append(
                 f"step {step_index}: op {operation.op} int {operation.is_int} "
                 f"store {operation.store}: flags {got_flags:04b}, expected {flags:04b}"
+            )
+        if got_narrowed != narrowed:
+            lanes = [lane for lane in range(LANES) if operation.lanes >> lane & 1]
+            raising = [f"{lane}:{results[lane]:08x}" for lane in lanes
+                       if model.lane_flags(operation.dtype, [results[lane]], 1)]
+            errors.append(
+                f"step {step_index}: op {operation.op} int {operation.is_int} "
+                f"store {operation.store} type {operation.dtype} lanes {operation.lanes:08x}: "
+                f"narrowing flags {got_narrowed:04b}, expected {narrowed:04b}, "
+                f"raising lanes {raising[:6]}"
             )
         return errors
 
@@ -316,7 +364,8 @@ def random_operation(rng):
     is_int = rng.random() < 0.25
     store = rng.random() < 0.08
     pairs = [random_int_pair(rng) if is_int else random_fp_pair(rng) for _ in range(LANES)]
-    return Operation(op, is_int, store, [a for a, _ in pairs], [b for _, b in pairs])
+    return Operation(op, is_int, store, [a for a, _ in pairs], [b for _, b in pairs],
+                     random_dtype(rng, is_int), random_lanes(rng))
 
 
 def sum_coverage(operations):
@@ -344,6 +393,80 @@ def sum_coverage(operations):
             if exponent and exponent + 10 < max(effective_exponent(a), effective_exponent(b)):
                 coverage["deep cancellation"] += 1
     return coverage
+
+
+def narrow_coverage(operations):
+    """Narrowing outcomes of each type, and how often the lane mask mattered."""
+    coverage = Counter()
+    names = {model.FLAG_SATURATED: "saturated", model.FLAG_INEXACT: "inexact",
+             model.FLAG_OVERFLOW: "overflow", model.FLAG_INVALID: "invalid"}
+    for operation in operations:
+        if operation.dtype not in NARROW_TYPES:
+            continue
+        results, _ = model.merge(operation.op, operation.is_int, operation.store, operation.acc, operation.data)
+        lane_flags = model.lane_flag_list(operation.dtype, results)
+        flags = 0
+        for lane, lane_flag in enumerate(lane_flags):
+            if operation.lanes >> lane & 1:
+                flags |= lane_flag
+        for flag, name in names.items():
+            if flags & flag:
+                coverage[(operation.dtype, name)] += 1
+        if not flags:
+            coverage[(operation.dtype, "none")] += 1
+        unmasked = 0
+        for lane_flag in lane_flags:
+            unmasked |= lane_flag
+        if flags != unmasked:
+            coverage["masked"] += 1
+    return coverage
+
+
+def narrow_flag_steps(rng):
+    """Each boundary word of each narrow type as one lane of the result, that
+    lane inside and outside i_lanes, and every type given the same words."""
+    steps = []
+    for dtype in NARROW_TYPES:
+        for index, word in enumerate(boundary_words(dtype)):
+            lane = index % LANES
+            op = (OP_SUM, OP_MIN, OP_MAX)[index % 3]
+            store = index % 4 == 0
+            for inside in (True, False):
+                for kind in (dtype, rng.choice((DT_FP32, DT_INT32))):
+                    # The identity leaves the word as the lane's result, the
+                    # other lanes hold zero
+                    acc = [model.identity(op, False)] * LANES
+                    data = [0] * LANES
+                    data[lane] = word
+                    lanes = rng.getrandbits(LANES) | (1 << lane)
+                    if not inside:
+                        lanes ^= 1 << lane
+                    steps.append(Operation(op, False, store, acc, data, kind, lanes))
+    return steps
+
+
+def result_not_input_steps():
+    """Flags follow the result: operands that raise with a result that does
+    not, and operands that do not with a result that does."""
+    # Operands held exactly whose sum rounds past the largest finite value
+    beyond = {
+        DT_BF16: (0x7F7F_0000, 0x7B00_0000),
+        DT_FP16: (0x4700_0000, 0x4700_0000),
+        DT_E4M3: (0x4380_0000, 0x4380_0000),
+        DT_E5M2: (0x4720_0000, 0x4720_0000),
+    }
+    # 1000.25 is inexact or out of range in every narrow type
+    raising = 0x447A_1000
+    steps = []
+    for dtype in NARROW_TYPES:
+        acc = [raising | (lane & 1) << 31 for lane in range(LANES)]
+        steps.append(Operation(OP_SUM, False, False, acc, [word ^ 0x8000_0000 for word in acc], dtype, ALL_LANES))
+        steps.append(Operation(OP_MIN, False, False, [raising] * LANES, [ONE] * LANES, dtype, ALL_LANES))
+        steps.append(Operation(OP_MAX, False, False, [raising | 0x8000_0000] * LANES, [0xBF80_0000] * LANES,
+                               dtype, ALL_LANES))
+        first, second = beyond[dtype]
+        steps.append(Operation(OP_SUM, False, False, [first] * LANES, [second] * LANES, dtype, ALL_LANES))
+    return steps
 
 
 # ==============================================================================
@@ -434,6 +557,14 @@ async def test_random_full_rate(dut):
     for outcome in ("overflow", "inexact", "subnormal result", "cancelled to zero", "deep cancellation", "special"):
         assert coverage[outcome] >= 50, f"{outcome} hit {coverage[outcome]} times"
 
+    coverage = narrow_coverage(operations)
+    dut._log.info("narrowing flag coverage: %s", dict(sorted(coverage.items(), key=str)))
+    for dtype in NARROW_TYPES:
+        limit = "saturated" if dtype in (DT_E4M3, DT_E5M2) else "overflow"
+        for outcome in ("none", "inexact", "invalid", limit):
+            assert coverage[(dtype, outcome)] >= 20, f"type {dtype} {outcome} hit {coverage[(dtype, outcome)]} times"
+    assert coverage["masked"] >= 200, f"lane mask changed the flags {coverage['masked']} times"
+
     await bench.run(operations)
     bench.finish(RANDOM_OPERATIONS)
 
@@ -457,3 +588,28 @@ async def test_valid_and_reset(dut):
             steps.append(random_operation(rng))
     await bench.run(steps)
     bench.finish(1000)
+
+
+@cocotb.test()
+async def test_narrow_flags_directed(dut):
+    """o_narrow_flags for range edges, ties, subnormals, infinities and NaNs
+    of each type, one lane inside or outside i_lanes, and flags taken from
+    the result rather than the operands."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    steps = narrow_flag_steps(bench.rng)
+    raising = 0
+    for step in steps:
+        results, _ = model.merge(step.op, step.is_int, step.store, step.acc, step.data)
+        raising += bool(model.lane_flags(step.dtype, results, step.lanes))
+    assert raising >= len(steps) // 8, f"only {raising} of {len(steps)} steps raise a flag"
+
+    checks = result_not_input_steps()
+    for step in checks:
+        results, _ = model.merge(step.op, step.is_int, step.store, step.acc, step.data)
+        operands = model.lane_flags(step.dtype, step.acc, ALL_LANES)
+        assert bool(operands) != bool(model.lane_flags(step.dtype, results, ALL_LANES)), \
+            "a result case whose operands and result agree"
+    steps += checks
+    await bench.run(steps)
+    bench.finish(len(steps))

@@ -54,6 +54,8 @@ class NarrowBench(PipeBench):
         dut.i_store.value = 0
         dut.i_acc.value = 0
         dut.i_data.value = 0
+        dut.i_dtype.value = DT_FP32
+        dut.i_lanes.value = 0
         self.drive_idle(valid=0)
 
     def drive_idle(self, valid):
