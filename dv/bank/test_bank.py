@@ -1340,3 +1340,106 @@ async def test_narrow_flags_random(dut):
     assert coverage["masked past endi"] >= 10
     dut._log.info(f"{len(env.accept_cycles)} beats, {env.event_checks} final events, "
                   f"{env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_forwarding(dut):
+    """A final merge at every spacing behind its predecessor, forwarded or read again."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    cases = narrow_cases()
+    slots = iter(range(260, NUM_SLOTS))
+    keys = []
+
+    # The final value raises, or only the partial before it does
+    for spacing in range(1, 14):
+        for dtype in NARROW_TYPES:
+            finite = [bits for bits, flags in cases[dtype] if flags and bits & 0x7F80_0000 != INFINITY]
+            slot = next(slots)
+            beats = words_of(slot)
+            lane = rng.randrange(LANES)
+            endi = rng.randint(lane, LANES - 1)
+
+            raising = [0] * LANES
+            raising[lane] = rng.choice(raising_values(dtype))
+            env.send(make_beat(slot, 0, beats[0], OP_SUM, 0, [0] * LANES, 2, dtype=dtype, endi=endi))
+            env.send(make_beat(slot, 0, beats[0], OP_SUM, 0, raising, 2, dtype=dtype, endi=endi,
+                               gap=spacing - 1))
+            keys.append(((slot, beats[0]), True))
+
+            partial = [0] * LANES
+            partial[lane] = rng.choice(finite)
+            cancel = [bits ^ 0x8000_0000 if bits else 0 for bits in partial]
+            env.send(make_beat(slot, 0, beats[1], OP_SUM, 0, partial, 2, dtype=dtype, endi=endi))
+            env.send(make_beat(slot, 0, beats[1], OP_SUM, 0, cancel, 2, dtype=dtype, endi=endi,
+                               gap=spacing - 1))
+            keys.append(((slot, beats[1]), False))
+
+            # Three merges at the same spacing, the last one raising
+            for index in range(3):
+                data = raising if index == 2 else [0] * LANES
+                env.send(make_beat(slot, 0, beats[2], OP_SUM, 0, data, 3, dtype=dtype, endi=endi,
+                                   gap=spacing - 1 if index else 0))
+            keys.append(((slot, beats[2]), True))
+        await env.drain()
+    for slot, beat in [key for key, _ in keys]:
+        env.read(slot, beat, tag=6)
+    await env.drain()
+    env.finish()
+
+    for key, raises in keys:
+        events = env.model.expected[key]
+        assert len(events) == 1 and bool(events[0].narrowed) == raises, \
+            f"model gives word {key} narrowing flags {events[0].narrowed:#x}"
+    dut._log.info(f"{len(keys)} words, {env.event_checks} events and {env.rsp_checks} "
+                  f"read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_ecc(dut):
+    """Stored narrowing flags survive a corrected error in the metadata or the data."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    slots = [340, 341, 342, 343]
+
+    for slot in slots:
+        for beat in words_of(slot):
+            dtype = rng.choice(NARROW_TYPES)
+            lanes = [rng.choice(BENIGN) for _ in range(LANES)]
+            for lane in rng.sample(range(LANES), rng.randint(1, 3)):
+                lanes[lane] = rng.choice(raising_values(dtype))
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, lanes, 1, dtype=dtype))
+    await env.drain()
+    flagged = [(slot, beat) for slot in slots for beat in words_of(slot)
+               if env.model.words[(slot, beat)].flags]
+
+    # One error per word: a flags bit, another metadata bit, a data bit, or
+    # two flags bits, which poison the word
+    kinds = ["flags", "meta", "data", "flags", "double"]
+    for index, (slot, beat) in enumerate(flagged):
+        kind = kinds[index % len(kinds)]
+        if kind == "flags":
+            env.flip(slot, beat, meta_bit("flags", rng.randrange(4)))
+            env.model.inject(slot, beat, "meta_single")
+        elif kind == "meta":
+            env.flip(slot, beat, meta_bit("check", rng.randrange(6)))
+            env.model.inject(slot, beat, "meta_single")
+        elif kind == "data":
+            env.flip(slot, beat, data_bit(rng.randrange(LANES), rng.randrange(32)))
+            env.model.inject(slot, beat, "single")
+        else:
+            first, second = rng.sample(range(4), 2)
+            env.flip(slot, beat, meta_bit("flags", first), meta_bit("flags", second))
+            env.model.inject(slot, beat, "meta_double")
+        env.read(slot, beat, tag=index & 7, gap=rng.randint(0, 3))
+    await env.drain()
+
+    # The repaired words read back with their flags
+    for slot, beat in flagged:
+        env.read(slot, beat, tag=7)
+    await env.drain()
+    env.finish()
+    assert len(flagged) >= 20, f"only {len(flagged)} words with narrowing flags"
+    dut._log.info(f"{len(flagged)} flagged words, {env.rsp_checks} read-backs checked")
