@@ -78,9 +78,29 @@ def random_lanes(rng):
     return rng.getrandbits(LANES)
 
 
+FLAG_NAMES = {model.FLAG_SATURATED: "saturated", model.FLAG_INEXACT: "inexact",
+              model.FLAG_OVERFLOW: "overflow", model.FLAG_INVALID: "invalid"}
+
+
 class AluBench(PipeBench):
     def __init__(self, dut, seed):
         super().__init__(dut, seed, LATENCY)
+        self.narrow_coverage = Counter()
+
+    def count_narrowing(self, dtype, lane_flags, narrowed):
+        """Narrowing outcomes of each type, and how often the lane mask mattered."""
+        if dtype not in NARROW_TYPES:
+            return
+        for flag, name in FLAG_NAMES.items():
+            if narrowed & flag:
+                self.narrow_coverage[(dtype, name)] += 1
+        if not narrowed:
+            self.narrow_coverage[(dtype, "none")] += 1
+        unmasked = 0
+        for lane_flag in lane_flags:
+            unmasked |= lane_flag
+        if narrowed != unmasked:
+            self.narrow_coverage["masked"] += 1
 
     def idle_all(self):
         dut = self.dut
@@ -115,7 +135,12 @@ class AluBench(PipeBench):
         dut.i_dtype.value = operation.dtype
         dut.i_lanes.value = operation.lanes
         results, flags = model.merge(operation.op, operation.is_int, operation.store, operation.acc, operation.data)
-        narrowed = model.lane_flags(operation.dtype, results, operation.lanes)
+        lane_flags = model.lane_flag_list(operation.dtype, results)
+        narrowed = 0
+        for lane, lane_flag in enumerate(lane_flags):
+            if operation.lanes >> lane & 1:
+                narrowed |= lane_flag
+        self.count_narrowing(operation.dtype, lane_flags, narrowed)
         return operation, results, flags, narrowed
 
     def output_valid(self):
@@ -395,33 +420,6 @@ def sum_coverage(operations):
     return coverage
 
 
-def narrow_coverage(operations):
-    """Narrowing outcomes of each type, and how often the lane mask mattered."""
-    coverage = Counter()
-    names = {model.FLAG_SATURATED: "saturated", model.FLAG_INEXACT: "inexact",
-             model.FLAG_OVERFLOW: "overflow", model.FLAG_INVALID: "invalid"}
-    for operation in operations:
-        if operation.dtype not in NARROW_TYPES:
-            continue
-        results, _ = model.merge(operation.op, operation.is_int, operation.store, operation.acc, operation.data)
-        lane_flags = model.lane_flag_list(operation.dtype, results)
-        flags = 0
-        for lane, lane_flag in enumerate(lane_flags):
-            if operation.lanes >> lane & 1:
-                flags |= lane_flag
-        for flag, name in names.items():
-            if flags & flag:
-                coverage[(operation.dtype, name)] += 1
-        if not flags:
-            coverage[(operation.dtype, "none")] += 1
-        unmasked = 0
-        for lane_flag in lane_flags:
-            unmasked |= lane_flag
-        if flags != unmasked:
-            coverage["masked"] += 1
-    return coverage
-
-
 def narrow_flag_steps(rng):
     """Each boundary word of each narrow type as one lane of the result, that
     lane inside and outside i_lanes, and every type given the same words."""
@@ -557,16 +555,16 @@ async def test_random_full_rate(dut):
     for outcome in ("overflow", "inexact", "subnormal result", "cancelled to zero", "deep cancellation", "special"):
         assert coverage[outcome] >= 50, f"{outcome} hit {coverage[outcome]} times"
 
-    coverage = narrow_coverage(operations)
+    await bench.run(operations)
+    bench.finish(RANDOM_OPERATIONS)
+
+    coverage = bench.narrow_coverage
     dut._log.info("narrowing flag coverage: %s", dict(sorted(coverage.items(), key=str)))
     for dtype in NARROW_TYPES:
         limit = "saturated" if dtype in (DT_E4M3, DT_E5M2) else "overflow"
         for outcome in ("none", "inexact", "invalid", limit):
             assert coverage[(dtype, outcome)] >= 20, f"type {dtype} {outcome} hit {coverage[(dtype, outcome)]} times"
     assert coverage["masked"] >= 200, f"lane mask changed the flags {coverage['masked']} times"
-
-    await bench.run(operations)
-    bench.finish(RANDOM_OPERATIONS)
 
 
 @cocotb.test()
