@@ -1205,11 +1205,10 @@ async def test_narrow_flags_final_only(dut):
             free_words = list(words_of(slot))
         keys.append((slot, free_words.pop(0), dtype, op, contributions))
 
-    # Two merges, so every word holds a partial that would raise flags
+    # One merge, so every word holds a partial that would raise flags
     for slot, beat, dtype, op, contributions in keys:
-        for lanes in contributions[:2]:
-            env.send(make_beat(slot, 0, beat, op, 0, lanes, 3, dtype=dtype,
-                               gap=rng.choice([0, 0, 3])))
+        env.send(make_beat(slot, 0, beat, op, 0, contributions[0], 3, dtype=dtype,
+                           gap=rng.choice([0, 0, 3])))
     await env.drain()
     partial = {}
     for slot, beat, _, _, _ in keys:
@@ -1218,9 +1217,10 @@ async def test_narrow_flags_final_only(dut):
         env.read(slot, beat, tag=3)
     await env.drain()
 
-    # The final merge, back to back with a read-back of each word
+    # The last two merges, back to back with a read-back of each word
     for slot, beat, dtype, op, contributions in keys:
-        env.send(make_beat(slot, 0, beat, op, 0, contributions[2], 3, dtype=dtype))
+        for lanes in contributions[1:]:
+            env.send(make_beat(slot, 0, beat, op, 0, lanes, 3, dtype=dtype))
         env.read(slot, beat, tag=4, gap=rng.randint(0, 12))
     await env.drain()
     for slot, beat, _, _, _ in keys:
@@ -1228,7 +1228,7 @@ async def test_narrow_flags_final_only(dut):
     await env.drain()
     env.finish()
     for slot, beat, _, _, _ in keys:
-        assert partial[(slot, beat)] == (2, 0, 0)
+        assert partial[(slot, beat)] == (1, 0, 0)
         assert [event.flags for event in env.model.expected[(slot, beat)]] == [0]
     assert env.event_checks == len(keys)
     dut._log.info(f"{len(keys)} words, {env.rsp_checks} read-backs checked")
