@@ -189,7 +189,6 @@ def narrow(dtype, words):
     return results, flags
 
 
-
 def lane_flag_list(dtype, results):
     """Narrowing flags of every lane, from the bank model's reference.
 
