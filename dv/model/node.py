@@ -171,8 +171,9 @@ class Expected:
         if self.payload is not None:
             free = self.payload.free_flags
 
-            # The flags of a discarded packet may come from poisoned words
-            if self.payload.flags is None or self.discard:
+            # A discarded root multicast may take its flags from poisoned words.
+            # Every other header carries flags fixed before its data is read.
+            if self.payload.flags is None or (self.discard and self.kind == "root_multicast"):
                 flags = None
         if flags is not None and (seen.flags ^ flags) & ~free:
             errors.append(f"flags {seen.flags:#x}, expected {flags:#x}")

@@ -3,6 +3,7 @@
 # ==============================================================================
 
 import math
+from fractions import Fraction
 
 import ml_dtypes
 import numpy as np
@@ -98,42 +99,45 @@ def widen(raw: bytes, dtype, count: int) -> np.ndarray:
 # ------------------------------------------------------------------------------
 
 
-def narrow(values: np.ndarray, dtype):
-    """Round FP32 values to a narrow type. Returns (bits, flags)."""
+def narrow_lanes(values: np.ndarray, dtype):
+    """Round FP32 values to a narrow type. Returns (bits, flags of each lane)."""
     if dtype in (DType.FP32, DType.INT32):
-        return bits_of(values, dtype), 0
+        return bits_of(values, dtype), np.zeros(np.shape(values), dtype=np.int64)
     values = np.asarray(values, dtype=np.float32)
+    lane_flags = np.zeros(values.shape, dtype=np.int64)
     with np.errstate(over="ignore", invalid="ignore"):
         rounded = values.astype(NUMPY_TYPE[dtype])
     back = rounded.astype(np.float32)
     bits = rounded.view(BITS_TYPE[ELEMENT_BYTES[dtype]]).astype(np.uint32)
-    flags = 0
 
     finite = np.isfinite(values)
     overflow = finite & ~np.isfinite(back)
-    if dtype in SATURATING and overflow.any():
+    if dtype in SATURATING:
         largest = np.where(values < 0, -LARGEST_FINITE[dtype], LARGEST_FINITE[dtype])
         bits = np.where(overflow, bits_of(largest, dtype), bits)
-        flags |= Flag.SATURATED | Flag.INEXACT
-    elif overflow.any():
-        flags |= Flag.OVERFLOW | Flag.INEXACT
+        lane_flags[overflow] |= Flag.SATURATED | Flag.INEXACT
+    else:
+        lane_flags[overflow] |= Flag.OVERFLOW | Flag.INEXACT
 
     # E4M3 has no infinity, so an infinite sum saturates as well
     if dtype == DType.E4M3:
         infinite = np.isinf(values)
-        if infinite.any():
-            largest = np.where(values < 0, -LARGEST_FINITE[dtype], LARGEST_FINITE[dtype])
-            bits = np.where(infinite, bits_of(largest, dtype), bits)
-            flags |= Flag.SATURATED
+        largest = np.where(values < 0, -LARGEST_FINITE[dtype], LARGEST_FINITE[dtype])
+        bits = np.where(infinite, bits_of(largest, dtype), bits)
+        lane_flags[infinite] |= Flag.SATURATED
 
     nan = np.isnan(values)
-    if nan.any():
-        bits = np.where(nan, CANONICAL_NAN[dtype], bits)
-        flags |= Flag.INVALID
+    bits = np.where(nan, CANONICAL_NAN[dtype], bits)
+    lane_flags[nan] |= Flag.INVALID
 
-    if (finite & ~overflow & (back != values)).any():
-        flags |= Flag.INEXACT
-    return bits.astype(np.uint32), int(flags)
+    lane_flags[finite & ~overflow & (back != values)] |= Flag.INEXACT
+    return bits.astype(np.uint32), lane_flags
+
+
+def narrow(values: np.ndarray, dtype):
+    """Round FP32 values to a narrow type. Returns (bits, flags)."""
+    bits, lane_flags = narrow_lanes(values, dtype)
+    return bits, int(np.bitwise_or.reduce(lane_flags, initial=0))
 
 
 def round_to_precision(value: float, mantissa_bits: int, minimum_exponent: int) -> float:
@@ -175,7 +179,8 @@ def granularity(values: np.ndarray) -> np.ndarray:
 
 def fp32_neighbors(values: np.ndarray, upward: bool) -> np.ndarray:
     """Round float64 values to FP32 toward +inf or -inf."""
-    nearest = values.astype(np.float32)
+    with np.errstate(over="ignore"):
+        nearest = values.astype(np.float32)
     wide = nearest.astype(np.float64)
     if upward:
         return np.where(wide < values, np.nextafter(nearest, np.float32(np.inf)), nearest)
@@ -302,6 +307,94 @@ def _int32_reduce(inputs: np.ndarray, operator) -> np.ndarray:
     return wide.max(axis=0).astype(np.int32)
 
 
+def signalling_nan(values: np.ndarray) -> np.ndarray:
+    bits = fp32_bits(values)
+    return ((bits & 0x7F800000) == 0x7F800000) & ((bits & 0x007FFFFF) != 0) & ((bits & 0x00400000) == 0)
+
+
+def _fp32_sum_flags(inputs: np.ndarray, exact: np.ndarray):
+    """ALU flags of each lane of an FP32 sum, as (surely raised, possibly raised).
+
+    Two rows make one rounding in either order, so their flags are known. With
+    more rows the merge order decides, but a sum that ends away from the exact
+    sum has rounded on the way.
+    """
+    rows, count = inputs.shape
+    must = np.zeros(count, dtype=np.int64)
+    may = np.zeros(count, dtype=np.int64)
+    finite = np.isfinite(inputs)
+    if exact.all() and finite.all():
+        return must, may
+
+    # Infinity minus infinity is met in any order unless a NaN comes first
+    nan = np.isnan(inputs).any(axis=0)
+    both_infinities = (inputs == np.inf).any(axis=0) & (inputs == -np.inf).any(axis=0)
+    must[both_infinities & ~nan] |= Flag.INVALID
+    may[(both_infinities & nan) | signalling_nan(inputs).any(axis=0)] |= Flag.INVALID
+
+    # Lanes with an infinity or a NaN may round or overflow before it arrives
+    special = ~finite.all(axis=0)
+    wide = np.where(finite, inputs, 0).astype(np.float64)
+    magnitude = np.abs(wide).sum(axis=0)
+    nonzero = wide != 0
+    step = np.where(nonzero, granularity(np.where(nonzero, wide, 1.0)), np.inf)
+    settled = (magnitude <= step.min(axis=0) * 2.0 ** 24) & (magnitude <= LARGEST_FINITE[DType.FP32])
+    may[special & ~settled] |= Flag.INEXACT
+    # A partial sum that overflows can meet an infinity of the other sign
+    may[special & (magnitude > LARGEST_FINITE[DType.FP32])] |= Flag.OVERFLOW | Flag.INVALID
+
+    for lane in np.flatnonzero(~exact & ~special):
+        column = inputs[:, lane]
+        total = sum(Fraction(float(value)) for value in column)
+        with np.errstate(over="ignore"):
+            nearest = np.float32(float(total))
+        representable = bool(np.isfinite(nearest)) and Fraction(float(nearest)) == total
+        if rows == 2:
+            with np.errstate(over="ignore"):
+                result = column[0] + column[1]
+            if not np.isfinite(result):
+                must[lane] |= Flag.OVERFLOW | Flag.INEXACT
+            elif not representable:
+                must[lane] |= Flag.INEXACT
+            may[lane] |= must[lane]
+            continue
+        if not representable:
+            must[lane] |= Flag.INEXACT
+        may[lane] |= Flag.INEXACT
+        if magnitude[lane] > LARGEST_FINITE[DType.FP32]:
+            may[lane] |= Flag.OVERFLOW | Flag.INEXACT
+    return must, may | must
+
+
+def _narrow_flag_bounds(low: np.ndarray, high: np.ndarray, dtype):
+    """Narrowing flags of some FP32 value in [low, high], as (surely raised, possibly raised)."""
+    low_bits, low_flags = narrow_lanes(low, dtype)
+    high_bits, high_flags = narrow_lanes(high, dtype)
+    range_flag = Flag.SATURATED if dtype in SATURATING else Flag.OVERFLOW
+    ordered = low <= high
+    same_side = np.sign(low) == np.sign(high)
+    must = np.where(ordered & same_side, low_flags & high_flags & range_flag, 0).astype(np.int64)
+    may = ((low_flags | high_flags) & range_flag).astype(np.int64)
+
+    # Both ends round to one code whose value lies outside the interval
+    size_type = BITS_TYPE[ELEMENT_BYTES[dtype]]
+    rounded = low_bits.astype(size_type).view(NUMPY_TYPE[dtype]).astype(np.float64)
+    with np.errstate(invalid="ignore"):
+        inside = (rounded >= low) & (rounded <= high)
+    must[ordered & (low_bits == high_bits) & ~inside] |= Flag.INEXACT
+    single = ordered & (low == high) & ~(low_flags & Flag.INEXACT).astype(bool)
+    may[~single] |= Flag.INEXACT
+    may[~ordered] |= range_flag
+    return must, may | must
+
+
+def header_flags(must: np.ndarray, may: np.ndarray):
+    """Header flags as (flags, free flags) from the flags of each lane."""
+    flags = int(np.bitwise_or.reduce(must, initial=0))
+    possible = int(np.bitwise_or.reduce(may, initial=0))
+    return flags, possible & ~flags
+
+
 class Reduction:
     """Expected partial and final result of one operation."""
 
@@ -311,10 +404,13 @@ class Reduction:
         self.accumulation = accumulation_type(group_dtype)
         rows = np.stack(inputs)
         self.count = rows.shape[1]
+        self.alu_must = np.zeros(self.count, dtype=np.int64)
+        self.alu_may = np.zeros(self.count, dtype=np.int64)
         if self.accumulation == DType.INT32:
             total = _int32_reduce(rows.astype(np.int32), self.operator)
             self.value = total
             self.exact = np.ones(self.count, dtype=bool)
+            self.settled = self.exact
             self.low = self.high = None
         elif self.operator == Operator.SUM:
             total, exact, reference, bound = _fp32_sum(rows.astype(np.float32))
@@ -323,10 +419,16 @@ class Reduction:
             with np.errstate(invalid="ignore"):
                 self.low = reference - bound
                 self.high = reference + bound
+            self.alu_must, self.alu_may = _fp32_sum_flags(rows.astype(np.float32), exact)
+
+            # Lanes whose FP32 result is known, and with it its narrowing flags
+            self.settled = exact | (rows.shape[0] == 2)
         else:
             self.value = _fp32_extreme(rows.astype(np.float32), self.operator)
             self.exact = np.ones(self.count, dtype=bool)
+            self.settled = self.exact
             self.low = self.high = None
+            self.alu_may[signalling_nan(rows.astype(np.float32)).any(axis=0)] |= Flag.INVALID
 
     def partial(self) -> ElementCheck:
         """Upward partial in the accumulation type."""
@@ -340,17 +442,20 @@ class Reduction:
     def final(self) -> ElementCheck:
         """Root result in the group's type with its exception flags.
 
-        A sum that may round on the way leaves the inexact flag open, because
-        whether it rounds depends on the merge order.
+        A sum of more than two rows that may round on the way leaves open the
+        flags that depend on the merge order, and checks those it must raise.
         """
         if self.group_dtype in (DType.FP32, DType.INT32):
             check = self.partial()
-            check.flags = 0
-            check.free_flags = 0 if check.all_exact else Flag.INEXACT
+            check.flags, check.free_flags = header_flags(self.alu_must, self.alu_may)
             return check
-        bits, flags = narrow(self.value, self.group_dtype)
+        bits, lane_flags = narrow_lanes(self.value, self.group_dtype)
+        known = np.where(self.settled, lane_flags, 0)
+        must = self.alu_must | known
+        may = self.alu_may | known
         if self.exact.all():
-            return ElementCheck(self.group_dtype, bits, self.exact, flags=flags)
+            flags, free = header_flags(must, may)
+            return ElementCheck(self.group_dtype, bits, self.exact, flags=flags, free_flags=free)
         low = fp32_neighbors(np.nan_to_num(self.low), upward=True)
         high = fp32_neighbors(np.nan_to_num(self.high), upward=False)
         low_bits, _ = narrow(low, self.group_dtype)
@@ -359,4 +464,13 @@ class Reduction:
         size_type = BITS_TYPE[ELEMENT_BYTES[self.group_dtype]]
         low_value = low_bits.astype(size_type).view(narrow_type).astype(np.float64)
         high_value = high_bits.astype(size_type).view(narrow_type).astype(np.float64)
-        return ElementCheck(self.group_dtype, bits, self.exact, low_value, high_value, flags=None)
+
+        # Lanes of an unknown FP32 value take the flags of any value within the bounds
+        open_lanes = ~self.settled
+        bound_must, bound_may = _narrow_flag_bounds(low.astype(np.float32), high.astype(np.float32),
+                                                    self.group_dtype)
+        must |= np.where(open_lanes, bound_must, 0)
+        may |= np.where(open_lanes, bound_may, 0)
+        flags, free = header_flags(must, may)
+        return ElementCheck(self.group_dtype, bits, self.exact, low_value, high_value, flags=flags,
+                            free_flags=free)

@@ -5,6 +5,8 @@
 import itertools
 import os
 import random
+from dataclasses import replace
+from fractions import Fraction
 
 import ml_dtypes
 import numpy as np
@@ -18,7 +20,7 @@ from model import (BEAT_BYTES, TIMER_EARLY, TIMER_LATE, Beat, CommandStatus,
                    retry_bound, to_bytes, WAITING_SENDS)
 from model.node import HEADER_WAIT
 from model.numeric import (CANONICAL_NAN, LARGEST_FINITE, NUMPY_TYPE,
-                           round_to_precision)
+                           narrow_lanes, round_to_precision)
 
 SEED = int(os.environ.get("SEED", "1"))
 
@@ -229,7 +231,8 @@ def test_inexact_fp32_sum_within_bound():
         for index in order:
             total = (total + inputs[index]).astype(np.float32)
         assert check.matches(total.tobytes())
-    assert Reduction(Operator.SUM, DType.FP32, inputs).final().free_flags == Flag.INEXACT
+    final = Reduction(Operator.SUM, DType.FP32, inputs).final()
+    assert final.flags == Flag.INEXACT and final.free_flags == 0
     wrong = np.sum(np.stack(inputs), axis=0).astype(np.float32)
     wrong[7] = np.float32(wrong[7] + 1e-3 * max(1.0, abs(float(wrong[7]))))
     assert not check.matches(wrong.tobytes())
@@ -268,9 +271,107 @@ def test_narrow_final_flags_and_bounds():
     generator = np.random.default_rng(SEED)
     noisy = [generator.standard_normal(128).astype(np.float32) for _ in range(8)]
     final = Reduction(Operator.SUM, DType.BF16, noisy).final()
-    assert final.flags is None
+    assert final.flags == Flag.INEXACT and final.free_flags == 0
     total = np.sum(np.stack(noisy).astype(np.float64), axis=0).astype(np.float32)
     assert final.matches(total.astype(ml_dtypes.bfloat16).tobytes())
+
+
+def ordered_sum_flags(values, dtype):
+    """FP32 sum in the given order with the flags of every merge, then narrowed."""
+    total = np.float32(values[0])
+    flags = 0
+    with np.errstate(over="ignore", invalid="ignore"):
+        for value in values[1:]:
+            value = np.float32(value)
+            result = np.float32(total + value)
+            if np.isfinite(total) and np.isfinite(value):
+                if not np.isfinite(result):
+                    flags |= Flag.OVERFLOW | Flag.INEXACT
+                elif Fraction(float(result)) != Fraction(float(total)) + Fraction(float(value)):
+                    flags |= Flag.INEXACT
+            elif np.isinf(total) and np.isinf(value) and total != value:
+                flags |= Flag.INVALID
+            total = result
+    _, narrowing = narrow(np.array([total], np.float32), dtype)
+    return flags | narrowing
+
+
+def flag_lanes(generator, dtype, lanes):
+    """Lanes near the edges of a type: rounding, range, ties and specials."""
+    largest = LARGEST_FINITE[dtype] if dtype != DType.FP32 else 3.0e38
+    choices = []
+    for _ in range(lanes):
+        rows = int(generator.integers(2, 5))
+        kind = generator.integers(0, 6)
+        if kind == 0:
+            column = generator.standard_normal(rows)
+        elif kind == 1:
+            column = generator.uniform(0.2, 0.45, rows) * largest * generator.choice([-1, 1])
+        elif kind == 2:
+            column = np.full(rows, largest / rows) * (1 + generator.uniform(-2.0 ** -9, 2.0 ** -9, rows))
+        elif kind == 3:
+            column = generator.integers(-8, 9, rows) / 4.0
+        elif kind == 4:
+            column = np.concatenate([[1.0], generator.choice([2.0 ** -30, -2.0 ** -30, 2.0 ** -12], rows - 1)])
+        else:
+            column = generator.choice([1.0, -2.0, np.inf, -np.inf, np.nan, largest], rows)
+        choices.append(column.astype(np.float32))
+    return choices
+
+
+@pytest.mark.parametrize("dtype", [DType.FP32, DType.BF16, DType.FP16, DType.E4M3, DType.E5M2])
+def test_sum_flags_hold_in_every_merge_order(dtype):
+    generator = np.random.default_rng(SEED)
+    settled = 0
+    for column in flag_lanes(generator, dtype, 300):
+        inputs = [np.array([value], np.float32) for value in column]
+        final = Reduction(Operator.SUM, dtype, inputs).final()
+        settled += final.free_flags == 0
+        for order in itertools.permutations(column):
+            seen = ordered_sum_flags(order, dtype)
+            assert (seen ^ final.flags) & ~final.free_flags == 0, \
+                (dtype.name, list(column), list(order), seen, final.flags, final.free_flags)
+
+    # Most lanes leave no flag open
+    assert settled > 200
+
+
+def test_two_row_sum_flags_are_fixed():
+    inputs = [np.array([1.0, 3.0e38, 1.0, 2.0 ** 127, 448.0], np.float32),
+              np.array([2.0 ** -30, 3.0e38, 0.5, 2.0 ** 127 - 2.0 ** 112, 64.0], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, [row[:3] for row in inputs]).final()
+    assert check.flags == Flag.OVERFLOW | Flag.INEXACT and check.free_flags == 0
+    check = Reduction(Operator.SUM, DType.FP32, [row[2:3] for row in inputs]).final()
+    assert check.flags == 0 and check.free_flags == 0
+    check = Reduction(Operator.SUM, DType.BF16, [row[3:4] for row in inputs]).final()
+    assert check.flags == Flag.OVERFLOW | Flag.INEXACT and check.free_flags == 0
+    assert list(check.bits) == [0x7F80]
+    check = Reduction(Operator.SUM, DType.E4M3, [row[4:5] for row in inputs]).final()
+    assert check.flags == Flag.SATURATED | Flag.INEXACT and list(check.bits) == [0x7E]
+
+
+def test_sum_flags_left_open_by_merge_order():
+    tiny = 2.0 ** -30
+    cancel = [np.array([1.0], np.float32), np.array([tiny], np.float32), np.array([-tiny], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, cancel).final()
+    assert check.flags == 0 and check.free_flags == Flag.INEXACT
+    grow = [np.array([1.0], np.float32), np.array([tiny], np.float32), np.array([tiny], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, grow).final()
+    assert check.flags == Flag.INEXACT and check.free_flags == 0
+    infinities = [np.array([np.inf, np.inf], np.float32), np.array([-np.inf, -np.inf], np.float32),
+                  np.array([1.0, np.nan], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, infinities).final()
+    assert check.flags == Flag.INVALID and check.free_flags == 0
+    check = Reduction(Operator.SUM, DType.FP32, [row[1:] for row in infinities]).final()
+    assert check.flags == 0 and check.free_flags == Flag.INVALID
+
+
+def test_narrow_lanes_flag_each_lane():
+    values = np.array([1.0, 1.0 + 2.0 ** -5, 600.0, np.inf, np.nan], np.float32)
+    bits, lane_flags = narrow_lanes(values, DType.E4M3)
+    assert list(bits) == [0x38, 0x38, 0x7E, 0x7E, 0x7F]
+    assert list(lane_flags) == [0, Flag.INEXACT, Flag.SATURATED | Flag.INEXACT, Flag.SATURATED, Flag.INVALID]
+    assert narrow(values, DType.E4M3)[1] == int(np.bitwise_or.reduce(lane_flags))
 
 
 # ------------------------------------------------------------------------------
@@ -303,6 +404,34 @@ def test_root_operation_and_replay():
     assert not replay.check(egress_packet(replay))
     assert model.counters[Counter.DUPLICATES] == 2
     assert model.counters[Counter.REPLAYS] == 1
+
+
+def test_discarded_replay_keeps_the_multicast_flags():
+    model = NodeModel()
+    model.create(18, root_group(children=0b11, dtype=DType.E4M3))
+    model.receive(contribution(18, 0, 0, np.array([448.0, 1.0], np.float32)))
+    model.receive(contribution(18, 0, 1, np.array([64.0, 0.5], np.float32)))
+    multicast = model.expected[-1]
+    assert multicast.header.flags == Flag.SATURATED | Flag.INEXACT
+    multicast.on_sent(False)
+    multicast.packet = egress_packet(multicast)
+    model.poison_input(18, 0)
+    model.receive(contribution(18, 0, 1, np.array([64.0, 0.5], np.float32)))
+    replay = model.expected[-1]
+    assert replay.kind == "replay" and replay.discard
+    assert not replay.check(egress_packet(replay))
+    cleared = replace(replay, header=replay.header.with_fields(flags=0))
+    assert any("flags" in error for error in replay.check(egress_packet(cleared)))
+
+    # A discarded root multicast may carry flags from its poisoned words
+    model.create(19, root_group(children=0b11, dtype=DType.E4M3))
+    model.receive(contribution(19, 0, 0, np.array([1.0], np.float32)))
+    model.poison_input(19, 0)
+    model.receive(contribution(19, 0, 1, np.array([1.0], np.float32)))
+    poisoned = model.expected[-1]
+    assert poisoned.discard
+    flagged = replace(poisoned, header=poisoned.header.with_fields(flags=Flag.INVALID))
+    assert not poisoned.check(egress_packet(flagged))
 
 
 def test_expected_check_catches_errors():
