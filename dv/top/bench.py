@@ -6,7 +6,7 @@ TOPLEVEL      = "inr_top"
 FILELISTS     = ["inr_top.f"]
 EXTRA_SOURCES = ["public.vlt", "../env/memory.vlt", "inr_handshake_check.sv", "inr_top_check.sv"]
 TEST_MODULES  = ["test_top", "test_control", "test_reset", "test_perf", "test_formats", "test_faults",
-                 "test_ecc", "test_backpressure", "test_recovery", "test_cases", "test_replay"]
+                 "test_ecc", "test_backpressure", "test_recovery", "test_cases", "test_replay", "test_flags"]
 PARALLEL      = True
 
 # The tests reach the ports only, which public.vlt opens, and the RAM model

@@ -236,6 +236,7 @@ async def test_narrow_result_multicast(dut):
             assert transfer.outcome.action == "replay"
             replay = await inr.wait_replay(gid, 0, ports[0])
             assert bytes(replay.payload) == codes.tobytes(), f"{dtype.name} replay bits changed"
+            assert replay.header.flags == flags, f"{dtype.name} replay flags {replay.header.flags:#x}"
             gid += 1
     await inr.finish()
 
