@@ -813,20 +813,43 @@ first register. The accumulator words have 32 rows, so five levels of
 multiplexer sit in the bank's macro-output stage.
 
 Only the macro row that holds the address is enabled for a read or a write.
-The output of a macro holds its last read while ``ren_in`` is low, and the
-row select is registered with the read, so ``o_rd_data`` holds between reads
-as the flop array does. Pad bits of the last column are written with their
-mask low and never read.
+The row select is registered in every cycle, because read data is defined
+only in the cycle after a read. Pad bits of the last column are written with
+their mask low and never read.
 
-A read of the address written at the same edge returns the old contents.
-The flop array does this by construction and the macro models do it because
-the two ports are clocked from separate edges. The Liberty view of the macros
-states no rule for this case, so the models' rule is an assumption of the
-design. In the unit benches the accumulator words, the group context table,
-the slot track table, the slot return table and both deadline wheels of
-``inr_retx`` are read at the edge that writes the same row. Whether each of
-them uses the data so read, or replaces it by its own bypass, has not been
-checked unit by unit.
+The Liberty view of the macros states no value for a read of the row written
+at the same edge, and none for ``rdata_out`` after an edge without a read.
+The wrapper's rule leaves both cases undefined for flops and macros alike
+(section 1), and the models in ``rtl/macros`` return fresh random bits in
+both cases under Verilator and X under a four-state simulator. How each
+memory meets the rule is listed in the following table. Each bypass and hold
+has a cover property, and the unit's bench asserts that the case occurred.
+
+=====================  ======================================================  =====================
+Memory                 Read of a row written in the same cycle                 Data kept past the
+                                                                               read cycle
+=====================  ======================================================  =====================
+Accumulator words      A read-back that meets the write of a merge, or a       None
+                       merge that meets a read-back's repair, takes the
+                       written word from a one-cycle bypass register
+                       (``ram_bypass``)
+Beat buffer            Never happens, because an entry is written only after   None
+                       it is free (``a_buffer_rule``)
+Payload queue          Never happens, because the entry credits keep writes    None
+                       off queued entries (``a_read_row_not_written``)
+Group context table    Replaced by the bypass of the write-back                None
+                       (``ctx_written_at_read``)
+Slot track table       Replaced by the bypass of the previous event            None
+Free list ring         Never happens, because a push needs an owned slot       None
+                       (``a_ring_read_not_written``)
+Slot return table      Replaced by the head bypass                             None
+Owner table            An allocation of the looked-up slot is taken from a     Hold register
+                       bypass (``owner_bypass_r``)                             (``owner_hold_r``)
+Pending sends          See section 8                                           None
+Deadline wheels        A visit whose row is armed at its read edge is          None
+                       dropped, and a re-arm writes three entries behind the
+                       visit
+=====================  ======================================================  =====================
 
 The memories behind ``inr_ram_1r1w`` and their tiling are listed in the
 following table.
