@@ -1,5 +1,5 @@
 # ==============================================================================
-# Makefile : lint, elaboration, tests and models
+# Makefile : lint, elaboration, tests, coverage and models
 # ==============================================================================
 
 PYTHON   ?= python3
@@ -8,6 +8,7 @@ TESTCASE ?=
 SEED     ?=
 BENCH    ?=
 JOBS     ?= $(shell nproc)
+COVERAGE ?=
 
 # Shipped builds: the full design and each unit with its submodules
 UNITS    := inr_alu inr_bank inr_ingress inr_xbar inr_egress inr_ctx inr_slot \
@@ -16,7 +17,8 @@ BUILDS   := inr_top $(UNITS)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants mutants-draw model clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage coverage-report mutants mutants-draw \
+        model clean
 
 all: lint elab test
 
@@ -58,13 +60,39 @@ elab:
 # Simulation
 # ------------------------------------------------------------------------------
 
+# COVERAGE=1 builds with line coverage in a folder of its own and keeps each
+# test's coverage data there for make coverage-report. It is not exported,
+# because cocotb takes COVERAGE in the environment as a request for Python
+# code coverage.
+SIM_BUILD := $(BUILD)/$(if $(filter 1,$(COVERAGE)),cov,sim)
+unexport COVERAGE
+
 test:
 	$(PYTHON) dv/run.py $(BENCH) \
 	  --jobs $(JOBS) \
 	  $(if $(BENCH)$(TESTCASE),,--model dv/model) \
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) \
 	  $(if $(SEED),--seed $(SEED)) \
-	  --build $(BUILD)/sim
+	  $(if $(filter 1,$(COVERAGE)),--coverage) \
+	  --build $(SIM_BUILD)
+
+# ------------------------------------------------------------------------------
+# Coverage: line and branch figures of the RTL, and the test plan's cover points
+# ------------------------------------------------------------------------------
+
+COVER_BUILD   := $(BUILD)/cov
+COVER_REPORTS := $(BUILD)/coverage
+
+# Failing tests do not stop the reports, which count what the tests reached
+coverage:
+	-$(PYTHON) dv/run.py --coverage --jobs $(JOBS) $(if $(SEED),--seed $(SEED)) --build $(COVER_BUILD)
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@status=0; \
+	$(PYTHON) dv/coverage/report.py --build $(COVER_BUILD) --out $(COVER_REPORTS) || status=1; \
+	$(PYTHON) dv/coverage/cover_points.py --build $(COVER_BUILD) --out $(COVER_REPORTS) || status=1; \
+	exit $$status
 
 # ------------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy of the tree

@@ -8,6 +8,10 @@ A bench.py defines TOPLEVEL, FILELISTS (paths under rtl/), TEST_MODULES and,
 where needed, EXTRA_SOURCES (paths under dv/<name>/), PARAMETERS, BUILD_ARGS,
 PARALLEL (each test in a simulator of its own) and PUBLIC (False when a
 control file among the extra sources opens the signals that the tests reach).
+
+With --coverage every build adds Verilator line coverage, and every test
+writes its coverage data (coverage.dat) and the cover points of the
+top-level environment (cover_points.xml) into its own run folder.
 """
 
 import argparse
@@ -43,6 +47,11 @@ VERILATOR_ARGS = [
     "--timescale", "1ns/1ps",
     "-O2",
 ]
+
+# Line coverage, which in Verilator 5 also records the if/else and ?: branches
+COVERAGE_ARGS = ["--coverage-line"]
+COVERAGE_FILE = "coverage.dat"
+COVER_POINTS_FILE = "cover_points.xml"
 
 # Scheduling order: long work first, so the top-level tests start early
 BUILD_PRIORITY = {"top": 0}
@@ -354,8 +363,10 @@ class Scheduler:
 
 
 class BenchRun:
-    def __init__(self, name, testcase, seed, build_root, listed, jobs, log, rebuild=True):
+    def __init__(self, name, testcase, seed, build_root, listed, jobs, log, rebuild=True,
+                 coverage=False):
         self.name = name
+        self.coverage = coverage
         self.testcase = testcase
         self.seed = seed
         self.listed = listed
@@ -406,7 +417,8 @@ class BenchRun:
                 sources=unique,
                 hdl_toplevel=self.bench.TOPLEVEL,
                 parameters=getattr(self.bench, "PARAMETERS", {}),
-                build_args=VERILATOR_ARGS + getattr(self.bench, "BUILD_ARGS", []),
+                build_args=(VERILATOR_ARGS + getattr(self.bench, "BUILD_ARGS", [])
+                            + (COVERAGE_ARGS if self.coverage else [])),
                 build_dir=self.build_dir,
                 always=True,
                 log_file=self.build_dir / "build.log",
@@ -439,6 +451,17 @@ class BenchRun:
         test_dir.mkdir(parents=True, exist_ok=True)
         results = (test_dir / "results.xml").resolve()
         results.unlink(missing_ok=True)
+
+        # Stale data of an earlier run would be merged as this run's
+        plusargs, extra_env = [], {}
+        if self.coverage:
+            line_data = (test_dir / COVERAGE_FILE).resolve()
+            cover_points = (test_dir / COVER_POINTS_FILE).resolve()
+            line_data.unlink(missing_ok=True)
+            cover_points.unlink(missing_ok=True)
+            plusargs = [f"+verilator+coverage+file+{line_data}"]
+            extra_env = {"INR_COVER_POINTS": str(cover_points)}
+
         start = time.monotonic()
         try:
             copy.deepcopy(self.runner).test(
@@ -450,6 +473,8 @@ class BenchRun:
                 test_dir=test_dir,
                 results_xml=str(results),
                 log_file=test_dir / "test.log",
+                plusargs=plusargs,
+                extra_env=extra_env,
             )
         except Exception as error:
             self.log(f"{self.name}: simulation ended early: {error}")
@@ -542,6 +567,8 @@ def main():
                         help="keep a build that is newer than its sources")
     parser.add_argument("--jobs", type=int, default=default_jobs(),
                         help="builds and simulators at once (JOBS, else the core count)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line coverage and keep each test's coverage data")
     parser.add_argument("--model", default=None,
                         help="folder of the reference model's pytest suite, run alongside the benches")
     args = parser.parse_args()
@@ -566,7 +593,7 @@ def main():
     started = time.monotonic()
     scheduler = Scheduler(args.jobs, Path(args.build))
     runs = [BenchRun(name, args.testcase, args.seed, Path(args.build), listed, args.jobs, log,
-                     rebuild=not args.no_rebuild)
+                     rebuild=not args.no_rebuild, coverage=args.coverage)
             for name in names]
     for run in runs:
         scheduler.submit(BUILD_PRIORITY.get(run.name, 1), run.build, scheduler)
