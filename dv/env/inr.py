@@ -21,6 +21,7 @@ from model import (COUNTERS, DTYPE_NAMES, GROUP_VISIT_PERIOD, OPERATOR_NAMES,
                    to_bytes)
 from model.numeric import NUMPY_TYPE
 
+from . import coverage
 from .axil import axil_master
 from .axis import EgressSink, IngressSource, Transfer
 from .scoreboard import Scoreboard
@@ -106,6 +107,7 @@ class Inr:
         dut.i_rst_n.value = 0
         for name in ("awvalid", "wvalid", "arvalid"):
             getattr(dut, f"i_axil_{name}").value = 0
+        self.cover = coverage.attach(self)
 
     # --------------------------------------------------------------------------
     # Clock, reset and start
@@ -168,6 +170,7 @@ class Inr:
 
     async def reset(self, length: int = 4):
         """Hold i_rst_n low for length cycles. Everything in flight is lost."""
+        self.cover.reset()
         self.dut.i_rst_n.value = 0
         for source in self.sources:
             source.flush()
@@ -229,6 +232,7 @@ class Inr:
     async def read(self, address: int) -> int:
         value, response = await self.read_raw(address)
         assert response == OKAY, f"read of {int(address):#x} answered {response}"
+        self.cover.register_read(address, value)
         return value
 
     async def write(self, address: int, value: int):
@@ -260,6 +264,7 @@ class Inr:
         config = GroupConfig(children=children, parent_port=parent_port, rank=rank, root=root,
                              dtype=dtype, operator=operator, quota=quota)
         async with self.command_lock:
+            self.cover.command("create", gid, base)
             await self.write(Reg.GRP_CHILDREN_LO, children & 0xFFFFFFFF)
             await self.write(Reg.GRP_CHILDREN_HI, children >> 32)
             await self.write(Reg.GRP_CONFIG, group_config_word(parent_port, rank, root, dtype, operator))
@@ -282,6 +287,7 @@ class Inr:
     async def group_destroy(self, gid: int, timeout: int | None = None, wait_free: bool = True):
         """Destroy, then query until FREE unless wait_free is False."""
         async with self.command_lock:
+            self.cover.command("destroy", gid)
             word = await self._command(gid, Command.DESTROY)
             _, status, _ = group_status_fields(word)
             self.model.advance(self.cycle)
@@ -317,7 +323,9 @@ class Inr:
     # --------------------------------------------------------------------------
 
     def _on_start(self, transfer, cycle):
+        before = self.cover.ingress_before(transfer.frame)
         transfer.outcome = self.model.receive(transfer.frame, now=cycle)
+        self.cover.ingress_after(before, transfer.outcome)
         if self.trace:
             header = Header.decode(transfer.frame.header_bytes())
             head = transfer.frame.kept_bytes()[32:48].hex()
@@ -325,6 +333,7 @@ class Inr:
                           transfer.outcome)
 
     def _on_end(self, transfer, cycle):
+        self.cover.ingress_end(transfer)
         transfer.finished.set()
 
     def queue(self, ingress: int, frame: Frame, hold: bool = False) -> Transfer:
