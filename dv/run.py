@@ -21,6 +21,7 @@ import heapq
 import importlib.util
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -438,6 +439,12 @@ class BenchRun:
 
         self.runner = runner
         shards = self.shards()
+
+        # Run folders of an earlier run with other tests would be merged as this run's
+        if self.coverage:
+            for old in self.build_dir.glob("run*"):
+                shutil.rmtree(old)
+
         self.shards_left = len(shards)
         if not shards:
             self.finish()
@@ -452,13 +459,10 @@ class BenchRun:
         results = (test_dir / "results.xml").resolve()
         results.unlink(missing_ok=True)
 
-        # Stale data of an earlier run would be merged as this run's
         plusargs, extra_env = [], {}
         if self.coverage:
             line_data = (test_dir / COVERAGE_FILE).resolve()
             cover_points = (test_dir / COVER_POINTS_FILE).resolve()
-            line_data.unlink(missing_ok=True)
-            cover_points.unlink(missing_ok=True)
             plusargs = [f"+verilator+coverage+file+{line_data}"]
             extra_env = {"INR_COVER_POINTS": str(cover_points)}
 

@@ -305,7 +305,7 @@ def main():
     tests = sum(len(files) for files in found.values())
     lines = [f"Line and branch coverage of rtl/, merged over {tests} test runs of "
              f"{len(found)} benches", ""]
-    lines.append(f"{'unit':<12} {'line points hit':>25}   {'branch points hit':>25}")
+    lines.append(f"{'unit':<12} {'line points hit':>20}        {'branch points hit':>20}")
     by_unit = {}
     for key, count in design.items():
         by_unit.setdefault(unit_of(key[0]), {})[key] = count
@@ -321,7 +321,7 @@ def main():
         lines.append(f"no coverage data: {run.relative_to(build)} (simulation stopped before its end)")
 
     # Per file and every point not hit, for the annotated sources
-    per_file = [f"{'file':<34} {'line points hit':>25}   {'branch points hit':>25}"]
+    per_file = [f"{'file':<34} {'line points hit':>20}        {'branch points hit':>20}"]
     for name in sorted({key[0] for key in design}):
         per_file.append(row(name, tally({key: count for key, count in design.items() if key[0] == name}),
                             34))

@@ -17,14 +17,14 @@ EGRESS_PORTS = 4
 BANKS        = 4
 LANES        = 32
 
-# Oldest age at which a second beat of a word still finds the first in the
-# bank, from the compare stage to the write stage
+# Cycles between two beats of one word, up to the twelve stages from the
+# bank's compare stage to its write stage
 COLLISION_AGES = range(0, 13)
 
 # Retry budget of the track entry, which RETRIES is limited to
 RETRY_BUDGET = 3
 
-# Accumulator word code layout: sixteen (72,64) lane pairs, then the metadata
+# Code words of an accumulator word, sixteen lane pairs and the metadata
 PAIR_BITS = 72
 PAIRS     = 16
 META_LSB  = PAIRS * PAIR_BITS
@@ -281,7 +281,6 @@ class CoverPoints:
             for entry in group.entries:
                 self._retries(entry)
             self._base(group.gid)
-
 
 
 # ==============================================================================
