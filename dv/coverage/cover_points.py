@@ -2,9 +2,10 @@
 # ==============================================================================
 # cover_points.py : merged cover points of the top-level tests
 # ==============================================================================
-"""Merge the cover points that each top-level test wrote and name every bin
-that no test hit. Fails if a bin is not hit, if a test run left no file, or
-if the merged database lacks a point or bin that dv/env/coverage.py defines."""
+"""Merge the cover points that each passing top-level test wrote and name
+every bin that no test hit. Fails if a bin is not hit, if a test run left no
+file, or if the merged database lacks a point or bin that dv/env/coverage.py
+defines. Failing tests are left out and listed, as in the line coverage."""
 
 import argparse
 import importlib.util
@@ -13,6 +14,7 @@ from pathlib import Path
 from xml.etree import ElementTree
 
 from cocotb_coverage.coverage import merge_coverage
+from report import failed_tests
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 DV = ROOT / "dv"
@@ -54,8 +56,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
 
     runs = sorted(runs_folder.glob("run*"))
-    files = [run / FILE for run in runs if (run / FILE).exists()]
     absent = [run.name for run in runs if not (run / FILE).exists()]
+    failing = {run.name: failed_tests(run) for run in runs if (run / FILE).exists()}
+    files = [run / FILE for run in runs if failing.get(run.name) == []]
     if not files:
         print(f"cover points failed: no {FILE} under {runs_folder}")
         return 1
@@ -69,7 +72,7 @@ def main():
         print(f"cover points failed: {merged}: {error}")
         return 1
 
-    lines = [f"Cover points merged over {len(files)} top-level test runs", ""]
+    lines = [f"Cover points merged over the {len(files)} passing top-level test runs", ""]
     lines.append(f"{'point':<16} {'bins hit':>12}")
     problems, unhit = [], []
     total_hit = total = 0
@@ -91,6 +94,11 @@ def main():
     lines.append("")
     for run in absent:
         problems.append(f"no {FILE} from {BENCH}/{run}")
+    for run, failed in sorted(failing.items()):
+        if failed is None:
+            problems.append(f"no test results from {BENCH}/{run}")
+        elif failed:
+            lines.append(f"left out {BENCH}/{run}: failed {', '.join(failed)}")
     lines += [f"NOT HIT {name}" for name in unhit]
     lines += [f"FAILED {problem}" for problem in problems]
     if unhit or problems:

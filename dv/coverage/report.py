@@ -23,7 +23,9 @@ Its count is summed over every instance and every test, so a point is hit
 when any instance reached it in any test. The line figure is the share of
 line points hit, and the branch figure the share of branch points hit, over
 the files in rtl/ less the points that dv/coverage/exclusions.txt removes.
-Points in testbench sources are not counted.
+Points in testbench sources are not counted. Only runs whose tests all
+passed are merged, because a failing test shows that code ran but not that
+it worked. The runs left out are listed with their failing tests.
 """
 
 import argparse
@@ -31,6 +33,7 @@ import fnmatch
 import re
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -88,17 +91,35 @@ def read_points(path, points):
         points[key] = points.get(key, 0) + int(match.group(2))
 
 
+def failed_tests(run):
+    """Tests of a run that failed, or None when the run left no results."""
+    results = run / "results.xml"
+    if not results.exists():
+        return None
+    failed = []
+    for case in ElementTree.parse(results).iter("testcase"):
+        if any(case.find(tag) is not None for tag in ("failure", "error", "skipped")):
+            failed.append(case.get("name"))
+    return failed
+
+
 def data_files(build):
-    """coverage.dat of every test run, by bench, and the runs that left none."""
-    found, missing = {}, []
+    """coverage.dat of every passing test run by bench, and the runs left out with why."""
+    found, left_out, benches = {}, [], set()
     for bench in sorted(path for path in build.iterdir() if path.is_dir()):
         for run in sorted(bench.glob("run*")):
+            benches.add(bench.name)
             data = run / "coverage.dat"
-            if data.exists():
+            failed = failed_tests(run)
+            if not data.exists():
+                left_out.append((run, "no coverage data"))
+            elif failed is None:
+                left_out.append((run, "no test results"))
+            elif failed:
+                left_out.append((run, "failed " + ", ".join(failed)))
+            else:
                 found.setdefault(bench.name, []).append(data)
-            elif (run / "test.log").exists():
-                missing.append(run)
-    return found, missing
+    return found, left_out, benches
 
 
 # ==============================================================================
@@ -270,13 +291,13 @@ def main():
     try:
         if not build.is_dir():
             raise ParseError(f"no coverage build folder {build}")
-        found, missing = data_files(build)
+        found, left_out, ran = data_files(build)
         benches = args.benches
         if benches is None:
             benches = sorted(path.parent.name for path in (ROOT / "dv").glob("*/bench.py"))
-        absent = [bench for bench in benches if bench not in found]
+        absent = [bench for bench in benches if bench not in ran]
         if absent:
-            raise ParseError(f"no coverage data from bench {', '.join(absent)}")
+            raise ParseError(f"no test run of bench {', '.join(absent)}")
         points = {}
         for files in found.values():
             for path in files:
@@ -303,7 +324,7 @@ def main():
 
     # Unit table, then the whole design
     tests = sum(len(files) for files in found.values())
-    lines = [f"Line and branch coverage of rtl/, merged over {tests} test runs of "
+    lines = [f"Line and branch coverage of rtl/, merged over the {tests} passing test runs of "
              f"{len(found)} benches", ""]
     lines.append(f"{'unit':<12} {'line points hit':>20}        {'branch points hit':>20}")
     by_unit = {}
@@ -317,8 +338,8 @@ def main():
     lines.append("")
     for entry, count in zip(entries, used):
         lines.append(f"excluded {count:5} points: {entry.glob} | {entry.text}")
-    for run in missing:
-        lines.append(f"no coverage data: {run.relative_to(build)} (simulation stopped before its end)")
+    for run, reason in left_out:
+        lines.append(f"left out {run.relative_to(build)}: {reason}")
 
     # Per file and every point not hit, for the annotated sources
     per_file = [f"{'file':<34} {'line points hit':>20}        {'branch points hit':>20}"]
