@@ -16,7 +16,7 @@ BUILDS   := inr_top $(UNITS)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants mutants-draw model clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants mutants-draw formal model clean
 
 all: lint elab test
 
@@ -77,6 +77,38 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)
+
+# ------------------------------------------------------------------------------
+# Formal proofs: every task of every .sby in dv/formal, in parallel
+# ------------------------------------------------------------------------------
+
+FORMAL_DIR    := dv/formal
+FORMAL_BUILD   = $(abspath $(BUILD))/formal
+FORMAL_PROOFS ?= inr_fault_queue.depth4 inr_xbar.lanes_low inr_xbar.lanes_high inr_xbar.route \
+                 inr_xbar.order inr_xbar.delivery inr_fifo.depth4 inr_fifo.depth3 \
+                 inr_fifo.depth2 inr_fault_queue.depth2 inr_csr.axil
+
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)); \
+	status=$$?; \
+	echo "formal: $$(( $$(date +%s) - start )) s wall"; \
+	exit $$status
+
+# A proof passes only when sby ends with PASS. FAIL, ERROR, UNKNOWN and
+# TIMEOUT all fail the target.
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@work=$(FORMAL_BUILD)/$*; \
+	cd $(FORMAL_DIR) && sby -f -d $$work $(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	  > $$work.log 2>&1; \
+	result=$$(grep -h "DONE" $$work/logfile.txt 2>/dev/null | tail -n 1 | sed 's/.*DONE (\([A-Z]*\).*/\1/'); \
+	mode=$$(sed -n 's/^mode *//p' $$work/config.sby 2>/dev/null); \
+	depth=$$(sed -n 's/^depth *//p' $$work/config.sby 2>/dev/null); \
+	time=$$(grep -h "Elapsed clock time" $$work/logfile.txt 2>/dev/null | sed 's/.*(\([0-9]*\))/\1/'); \
+	echo "formal $*: $${result:-ERROR} ($$mode$${depth:+ depth $$depth}, $${time:-?} s)"; \
+	test "$$result" = PASS -a -f $$work/PASS || { tail -n 20 $$work.log; exit 1; }
 
 # ------------------------------------------------------------------------------
 # Synthesis and layout with the OpenROAD flow (outside CI)

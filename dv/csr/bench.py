@@ -4,4 +4,5 @@
 
 TOPLEVEL = "inr_csr"
 FILELISTS = ["inr_csr.f"]
+EXTRA_SOURCES = ["../formal/inr_csr_check.sv"]
 TEST_MODULES = ["test_csr"]

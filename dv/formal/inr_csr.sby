@@ -1,0 +1,22 @@
+# ==============================================================================
+# inr_csr.sby : AXI4-Lite handshake and response proofs
+# ==============================================================================
+
+[tasks]
+axil
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions --top inr_csr inr_pkg.sv inr_csr.sv
+read_slang --top inr_csr_formal inr_pkg.sv inr_csr_formal.sv
+prep -top inr_csr_formal
+
+[files]
+../../rtl/inr_pkg.sv
+../../rtl/inr_csr.sv
+inr_csr_formal.sv

@@ -1,0 +1,111 @@
+// ==============================================================================
+// inr_fault_queue_formal.sv : formal harness of the fault record queue
+// ==============================================================================
+
+module inr_fault_queue_formal
+  import inr_pkg::*;
+#(
+    parameter  int DEPTH    = 4,
+    localparam int LEVEL_W  = $clog2(DEPTH) + 1,
+    localparam int SHADOW_W = LEVEL_W + 1
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input logic   i_push,
+    input fault_t i_record,
+    input logic   i_pop,
+    input logic   i_pick
+);
+
+  logic               o_full;
+  logic               o_head_valid;
+  fault_t             o_head;
+  logic [LEVEL_W-1:0] o_level;
+
+  // DEPTH is given to the unit when it is read
+  inr_fault_queue u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_push),
+      .i_record    (i_record),
+      .i_pop       (i_pop),
+      .o_full      (o_full),
+      .o_head_valid(o_head_valid),
+      .o_head      (o_head),
+      .o_level     (o_level)
+  );
+
+  // ============================================================================
+  // Reset and writer rules
+  // ============================================================================
+
+  logic started_r = 1'b0;
+  logic in_reset_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r  <= 1'b1;
+    in_reset_r <= !i_rst_n;
+  end
+
+  m_reset_first : assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  // The queue has no ready. Its writer pushes into a full queue only with a
+  // pop, and pops only a valid head.
+  m_no_overrun : assume property (@(posedge i_clk) !i_rst_n || !i_push || !o_full || i_pop);
+  m_no_underrun : assume property (@(posedge i_clk) !i_rst_n || !i_pop || o_head_valid);
+
+  // ============================================================================
+  // Shadow level and tracked record
+  // ============================================================================
+
+  logic [SHADOW_W-1:0] expected_r;
+  logic                tracking_r;
+  logic [SHADOW_W-1:0] ahead_r;
+  fault_t              tracked_r;
+  logic                held_r;
+  fault_t              held_head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expected_r <= '0;
+      tracking_r <= 1'b0;
+      ahead_r    <= '0;
+    end else begin
+      expected_r <= expected_r + SHADOW_W'(i_push) - SHADOW_W'(i_pop);
+
+      if (tracking_r && i_pop) begin
+        if (ahead_r == '0) tracking_r <= 1'b0;
+        else ahead_r <= ahead_r - 1'b1;
+      end
+
+      if (!tracking_r && i_push && i_pick) begin
+        tracking_r <= 1'b1;
+        ahead_r    <= expected_r - SHADOW_W'(i_pop);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!tracking_r && i_push && i_pick) tracked_r <= i_record;
+    held_r      <= i_rst_n && o_head_valid && !i_pop;
+    held_head_r <= o_head;
+  end
+
+  // ============================================================================
+  // Properties
+  // ============================================================================
+
+  a_level_matches : assert property (@(posedge i_clk) !i_rst_n || o_level == LEVEL_W'(expected_r));
+  a_level_bound : assert property (@(posedge i_clk) !i_rst_n || expected_r <= SHADOW_W'(DEPTH));
+  a_full_flag : assert property (@(posedge i_clk)
+      !i_rst_n || o_full == (expected_r == SHADOW_W'(DEPTH)));
+  a_valid_flag : assert property (@(posedge i_clk) !i_rst_n || o_head_valid == (expected_r != '0));
+  a_tracked_inside : assert property (@(posedge i_clk) !i_rst_n || !tracking_r || ahead_r < expected_r);
+  a_tracked_order : assert property (@(posedge i_clk)
+      !i_rst_n || !tracking_r || ahead_r != '0 || o_head == tracked_r);
+  a_head_held : assert property (@(posedge i_clk)
+      !i_rst_n || !held_r || (o_head_valid && o_head == held_head_r));
+  a_reset_empty : assert property (@(posedge i_clk)
+      !i_rst_n || !in_reset_r || (o_level == '0 && !o_head_valid && !o_full));
+
+endmodule

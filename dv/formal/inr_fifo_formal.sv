@@ -1,0 +1,114 @@
+// ==============================================================================
+// inr_fifo_formal.sv : formal harness of inr_fifo
+// ==============================================================================
+
+module inr_fifo_formal #(
+    parameter  int DEPTH   = 3,
+    localparam int DATA_W  = 8,
+    localparam int COUNT_W = $clog2(DEPTH + 1),
+    localparam int SHADOW_W = COUNT_W + 1
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_valid,
+    input logic [DATA_W-1:0] i_data,
+    input logic              i_ready,
+    input logic              i_pick
+);
+
+  logic               o_ready;
+  logic               o_valid;
+  logic [ DATA_W-1:0] o_data;
+  logic [COUNT_W-1:0] o_count;
+
+  // The unit is read on its own with the same DEPTH, because its embedded
+  // assertions use implication and have to be left out of the proof
+  inr_fifo u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .o_ready(o_ready),
+      .i_data (i_data),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_data),
+      .o_count(o_count)
+  );
+
+  // ============================================================================
+  // Reset
+  // ============================================================================
+
+  logic started_r = 1'b0;
+  logic in_reset_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r  <= 1'b1;
+    in_reset_r <= !i_rst_n;
+  end
+
+  m_reset_first : assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  // ============================================================================
+  // Shadow count and tracked entry
+  // ============================================================================
+
+  logic                push;
+  logic                pop;
+  logic [SHADOW_W-1:0] expected_r;
+  logic                tracking_r;
+  logic [SHADOW_W-1:0] ahead_r;
+  logic [  DATA_W-1:0] tracked_r;
+  logic                stalled_r;
+  logic [  DATA_W-1:0] stalled_data_r;
+
+  assign push = i_valid && o_ready;
+  assign pop  = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expected_r <= '0;
+      tracking_r <= 1'b0;
+      ahead_r    <= '0;
+    end else begin
+      expected_r <= expected_r + SHADOW_W'(push) - SHADOW_W'(pop);
+
+      if (tracking_r && pop) begin
+        if (ahead_r == '0) tracking_r <= 1'b0;
+        else ahead_r <= ahead_r - 1'b1;
+      end
+
+      // Any push may be the one tracked. Its place is the entries left
+      // ahead of it after this edge.
+      if (!tracking_r && push && i_pick) begin
+        tracking_r <= 1'b1;
+        ahead_r    <= expected_r - SHADOW_W'(pop);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!tracking_r && push && i_pick) tracked_r <= i_data;
+    stalled_r      <= i_rst_n && o_valid && !i_ready;
+    stalled_data_r <= o_data;
+  end
+
+  // ============================================================================
+  // Properties
+  // ============================================================================
+
+  a_count_matches : assert property (@(posedge i_clk) !i_rst_n || o_count == COUNT_W'(expected_r));
+  a_count_bound : assert property (@(posedge i_clk) !i_rst_n || expected_r <= SHADOW_W'(DEPTH));
+  a_full_refuses : assert property (@(posedge i_clk) !i_rst_n || expected_r != SHADOW_W'(DEPTH) || !o_ready);
+  a_room_accepts : assert property (@(posedge i_clk) !i_rst_n || expected_r == SHADOW_W'(DEPTH) || o_ready);
+  a_empty_idle : assert property (@(posedge i_clk) !i_rst_n || expected_r != '0 || !o_valid);
+  a_data_offered : assert property (@(posedge i_clk) !i_rst_n || expected_r == '0 || o_valid);
+  a_tracked_inside : assert property (@(posedge i_clk) !i_rst_n || !tracking_r || ahead_r < expected_r);
+  a_tracked_order : assert property (@(posedge i_clk)
+      !i_rst_n || !tracking_r || ahead_r != '0 || o_data == tracked_r);
+  a_output_held : assert property (@(posedge i_clk)
+      !i_rst_n || !stalled_r || (o_valid && o_data == stalled_data_r));
+  a_reset_empty : assert property (@(posedge i_clk)
+      !i_rst_n || !in_reset_r || (o_count == '0 && !o_valid && o_ready));
+
+endmodule
