@@ -79,14 +79,14 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)
 
 # ------------------------------------------------------------------------------
-# Formal proofs: every task of every .sby in dv/formal, in parallel
+# Formal proofs: one sby task per proof, in parallel
 # ------------------------------------------------------------------------------
 
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD   = $(abspath $(BUILD))/formal
-FORMAL_PROOFS ?= inr_fault_queue.depth4 inr_xbar.lanes_low inr_xbar.lanes_high inr_xbar.route \
-                 inr_xbar.order inr_xbar.delivery inr_fifo.depth4 inr_fifo.depth3 \
-                 inr_fifo.depth2 inr_fault_queue.depth2 inr_csr.axil
+FORMAL_PROOFS ?= inr_fault_queue.depth4 inr_xbar.route inr_xbar.lanes inr_xbar.order \
+                 inr_xbar.delivery inr_fifo.depth4 inr_fifo.depth3 inr_fifo.depth2 \
+                 inr_fault_queue.depth2 inr_csr.axil
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)

@@ -13,6 +13,8 @@ mode prove
 abc pdr
 
 [script]
+# The unit is read alone and without its own assertions, whose implications
+# read_slang rejects, and the harness read next instantiates it
 depth2: read_slang --ignore-assertions -G DEPTH=2 --top inr_fault_queue inr_pkg.sv inr_fault_queue.sv
 depth4: read_slang --ignore-assertions -G DEPTH=4 --top inr_fault_queue inr_pkg.sv inr_fault_queue.sv
 depth2: read_slang -G DEPTH=2 --top inr_fault_queue_formal inr_pkg.sv inr_fault_queue_formal.sv

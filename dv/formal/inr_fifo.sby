@@ -14,6 +14,8 @@ mode prove
 abc pdr
 
 [script]
+# The unit is read alone and without its own assertions, whose implications
+# read_slang rejects, and the harness read next instantiates it
 depth2: read_slang --ignore-assertions -G DEPTH=2 --top inr_fifo inr_fifo.sv
 depth3: read_slang --ignore-assertions -G DEPTH=3 --top inr_fifo inr_fifo.sv
 depth4: read_slang --ignore-assertions -G DEPTH=4 --top inr_fifo inr_fifo.sv

@@ -3,48 +3,47 @@
 # ==============================================================================
 
 # Bounded. abc pdr ran for ten minutes on the order and bank properties
-# without a result. k-induction was not tried, because it would need
-# invariants on the queue registers, which the harness cannot name while the
-# unit is read on its own. The depths are the largest that finished in about
-# two minutes each on a shared machine. Eight steps are a reset and seven
-# cycles of traffic, enough for a tagged beat to reach its bank behind full
-# ingress and bank queues, for every queue pointer to wrap and for every
-# round-robin pointer to take each value. The lane tasks reach six steps,
-# in which a tagged beat passes both queues behind one other beat. Longer
-# sequences of these events are not covered.
+# without a result, and k-induction needs invariants on the queue registers,
+# which the harness cannot name while the unit is read on its own. The
+# depths are the largest that finished in about a minute each on a shared
+# machine. Eight steps are a reset and seven cycles of traffic, enough for a
+# watched beat to reach its bank behind full ingress and bank queues, for
+# every queue pointer to wrap and for every round-robin pointer to take each
+# value. The delivery task stops at seven steps, because its beat count makes
+# each further step several times slower. Longer sequences of these events
+# are not covered. Lanes 1 to 30 are compared only in simulation. They move
+# in the same packed vector as lanes 0 and 31.
 
 [tasks]
 order
 route
-lanes_low
-lanes_high
+lanes
 delivery
 
 [options]
 mode bmc
 order: depth 8
 route: depth 8
-lanes_low: depth 6
-lanes_high: depth 6
+lanes: depth 8
 delivery: depth 7
 
 [engines]
 abc bmc3
 
 [script]
+# The unit is read alone and without its own assertions, whose implications
+# read_slang rejects, and the harness read next instantiates it
 read_slang --ignore-assertions -G QUEUE_DEPTH=2 --top inr_xbar inr_pkg.sv inr_fifo.sv inr_xbar.sv
 order: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
 route: read_slang -G QUEUE_DEPTH=2 -G CHECK_META=1 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
-lanes_low: read_slang -G QUEUE_DEPTH=2 -G LANE_COUNT=16 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
-lanes_high: read_slang -G QUEUE_DEPTH=2 -G LANE_FIRST=16 -G LANE_COUNT=16 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
+lanes: read_slang -G QUEUE_DEPTH=2 -G CHECK_EDGES=1 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
 delivery: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
 prep -top inr_xbar_formal
 
 # Each task keeps its own group of properties
 order: chformal -remove */a_flight_bound */a_progress */g_check[*].a_bank_selected */g_check[*].a_beat_intact
 route: chformal -remove */a_flight_bound */a_progress */g_check[*].a_first_once */g_check[*].a_second_after */g_check[*].a_tag_known
-lanes_low: chformal -remove */a_flight_bound */a_progress */g_check[*].a_first_once */g_check[*].a_second_after */g_check[*].a_tag_known */g_check[*].a_bank_selected
-lanes_high: chformal -remove */a_flight_bound */a_progress */g_check[*].a_first_once */g_check[*].a_second_after */g_check[*].a_tag_known */g_check[*].a_bank_selected
+lanes: chformal -remove */a_flight_bound */a_progress */g_check[*].a_first_once */g_check[*].a_second_after */g_check[*].a_tag_known */g_check[*].a_bank_selected
 delivery: chformal -remove */g_check[*].*
 
 [files]

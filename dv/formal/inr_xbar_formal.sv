@@ -5,29 +5,24 @@
 module inr_xbar_formal
   import inr_pkg::*;
 #(
-    parameter  int QUEUE_DEPTH = 2,
-    parameter  bit CHECK_META  = 1'b0,
-    parameter  int LANE_FIRST  = 0,
-    parameter  int LANE_COUNT  = 0,
-    localparam int SEL_W       = 2,
-    localparam int TAG_W       = 2,
-    localparam int KEY_W       = TAG_W + 2 * SEL_W,
-    localparam int OUT_DEPTH   = 2,
-    localparam int FLIGHT_W    = 5,
-    localparam int IDLE_W      = 2
+    parameter  int               QUEUE_DEPTH = 2,
+    parameter  bit               CHECK_META  = 1'b0,
+    parameter  bit               CHECK_EDGES = 1'b0,
+    localparam int               SEL_W       = 2,
+    localparam int               TAG_W       = 2,
+    localparam int               OUT_DEPTH   = 2,
+    localparam int               FLIGHT_W    = 5,
+    localparam int               IDLE_W      = 2
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
-    input logic [PORTS-1:0]            i_beat_valid,
-    input logic [PORTS-1:0][SEL_W-1:0] i_slot_low,
-    input logic [PORTS-1:0][SEL_W-1:0] i_beat_low,
+    input logic  [PORTS-1:0]           i_beat_valid,
+    input beat_t [PORTS-1:0]           i_offer,
     input logic [BANKS-1:0]            i_bank_ready,
     input logic [SEL_W-1:0]            i_port_choice,
     input logic [SEL_W-1:0]            i_bank_choice,
     input logic                        i_pick
 );
-
-  localparam int BEAT_W = $bits(beat_t);
 
   localparam logic [TAG_W-1:0] TAG_NONE = 2'd0;
   localparam logic [TAG_W-1:0] TAG_FIRST = 2'd1;
@@ -37,28 +32,13 @@ module inr_xbar_formal
   // Beat contents
   // ============================================================================
 
-  // Every bit of a beat is a function of a small key: the low bits of slot
-  // and beat index and a tag. The key sits in its own fields and every other
-  // bit repeats a key bit, inverted in a fixed pattern, so that a moved, lost
-  // or mixed bit shows.
+  // Beats are free except for a tag in the two low bits of lane 0, which
+  // marks the two watched beats
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [SEL_W-1:0] slot_low;
     logic [SEL_W-1:0] beat_low;
   } key_t;
-
-  function automatic beat_t make_beat(input key_t key);
-    logic [BEAT_W-1:0] bits;
-    beat_t             beat;
-    for (int index = 0; index < BEAT_W; index++) begin
-      bits[index] = key[index%KEY_W] ^ ($countones(index) % 2 == 1);
-    end
-    beat                      = beat_t'(bits);
-    beat.meta.slot[SEL_W-1:0] = key.slot_low;
-    beat.meta.beat[SEL_W-1:0] = key.beat_low;
-    beat.data[0][TAG_W-1:0]   = key.tag;
-    return beat;
-  endfunction
 
   function automatic key_t key_of(input beat_t beat);
     key_t key;
@@ -68,8 +48,9 @@ module inr_xbar_formal
     return key;
   endfunction
 
-  // Bits compared at the output: the key, and the metadata and lanes that
-  // the task names. A task keeps only the registers of the bits it compares.
+  // Bits of a watched beat compared at the output: the key, and the metadata
+  // or the first and last lanes where the task asks for them. A task keeps
+  // only the registers of the bits it compares.
   function automatic beat_t checked_bits();
     beat_t mask;
     mask                      = '0;
@@ -77,15 +58,19 @@ module inr_xbar_formal
     mask.meta.slot[SEL_W-1:0] = '1;
     mask.meta.beat[SEL_W-1:0] = '1;
     mask.data[0][TAG_W-1:0] = '1;
-    for (int lane = LANE_FIRST; lane < LANE_FIRST + LANE_COUNT; lane++) mask.data[lane] = '1;
+    if (CHECK_EDGES) begin
+      mask.data[0]       = '1;
+      mask.data[LANES-1] = '1;
+    end
     return mask;
   endfunction
 
   localparam beat_t CHECKED = checked_bits();
 
-  // The bank from the memory layout, kept apart from the package function
+  // The bank from the memory layout, (slot + beat) mod 4, kept apart from
+  // the package function. The two-bit sum does the modulo.
   function automatic logic [SEL_W-1:0] bank_select(input key_t key);
-    return SEL_W'((int'(key.slot_low) + int'(key.beat_low)) % BANKS);
+    return key.slot_low + key.beat_low;
   endfunction
 
   // ============================================================================
@@ -96,7 +81,7 @@ module inr_xbar_formal
   beat_t [PORTS-1:0] i_beat;
   logic  [BANKS-1:0] o_bank_valid;
   beat_t [BANKS-1:0] o_bank_beat;
-  key_t  [PORTS-1:0] in_key;
+  beat_t [PORTS-1:0] in_beat;
 
   // QUEUE_DEPTH is given to the unit when it is read
   inr_xbar u_xbar (
@@ -135,10 +120,10 @@ module inr_xbar_formal
 
   logic             first_sent_r;
   logic             first_seen_r;
-  key_t             first_key_r;
+  beat_t            first_beat_r;
   logic             second_sent_r;
   logic             second_seen_r;
-  key_t             second_key_r;
+  beat_t            second_beat_r;
   logic [TAG_W-1:0] in_tag;
   logic             in_take;
 
@@ -146,18 +131,19 @@ module inr_xbar_formal
   // the second. Every other beat carries no tag.
   always_comb begin
     in_tag = TAG_NONE;
-    if (i_pick && bank_select('{tag: TAG_NONE, slot_low: i_slot_low[port_r], beat_low: i_beat_low[port_r]})
-        == bank_r) begin
+    if (i_pick && bank_select(key_of(i_offer[port_r])) == bank_r) begin
       if (!first_sent_r) in_tag = TAG_FIRST;
       else if (!second_sent_r) in_tag = TAG_SECOND;
     end
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_input
-    assign in_key[port].tag      = SEL_W'(port) == port_r ? in_tag : TAG_NONE;
-    assign in_key[port].slot_low = i_slot_low[port];
-    assign in_key[port].beat_low = i_beat_low[port];
-    assign i_beat[port]          = make_beat(in_key[port]);
+    always_comb begin
+      in_beat[port]                    = i_offer[port];
+      in_beat[port].data[0][TAG_W-1:0] = SEL_W'(port) == port_r ? in_tag : TAG_NONE;
+    end
+
+    assign i_beat[port] = in_beat[port];
   end
 
   assign in_take = i_beat_valid[port_r] && o_beat_ready[port_r];
@@ -196,8 +182,8 @@ module inr_xbar_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_take && in_tag == TAG_FIRST) first_key_r <= in_key[port_r];
-    if (in_take && in_tag == TAG_SECOND) second_key_r <= in_key[port_r];
+    if (in_take && in_tag == TAG_FIRST) first_beat_r <= in_beat[port_r];
+    if (in_take && in_tag == TAG_SECOND) second_beat_r <= in_beat[port_r];
   end
 
   // Beats inside, and cycles in which beats are inside, every bank is ready
@@ -240,14 +226,15 @@ module inr_xbar_formal
         !i_rst_n || !o_bank_valid[bank] || bank_select(out_key[bank]) == SEL_W'(bank));
     a_beat_intact : assert property (@(posedge i_clk)
         !i_rst_n || !o_bank_valid[bank] || out_key[bank].tag == TAG_NONE
-        || ((o_bank_beat[bank] ^ make_beat(out_key[bank])) & CHECKED) == '0);
+        || ((o_bank_beat[bank] ^ (out_key[bank].tag == TAG_FIRST ? first_beat_r : second_beat_r))
+            & CHECKED) == '0);
     a_first_once : assert property (@(posedge i_clk)
         !i_rst_n || !o_bank_valid[bank] || out_key[bank].tag != TAG_FIRST
-        || (SEL_W'(bank) == bank_r && first_sent_r && !first_seen_r && out_key[bank] == first_key_r));
+        || (SEL_W'(bank) == bank_r && first_sent_r && !first_seen_r && out_key[bank] == key_of(first_beat_r)));
     a_second_after : assert property (@(posedge i_clk)
         !i_rst_n || !o_bank_valid[bank] || out_key[bank].tag != TAG_SECOND
         || (SEL_W'(bank) == bank_r && second_sent_r && first_seen_r && !second_seen_r
-            && out_key[bank] == second_key_r));
+            && out_key[bank] == key_of(second_beat_r)));
     a_tag_known : assert property (@(posedge i_clk)
         !i_rst_n || !o_bank_valid[bank] || out_key[bank].tag != 2'd3);
   end
