@@ -3,18 +3,18 @@
 // ==============================================================================
 
 module inr_fifo_check #(
-    parameter  int  DEPTH   = 4,
-    parameter  type T       = logic [7:0],
-    localparam int  COUNT_W = $clog2(DEPTH + 1)
+    parameter  int DEPTH   = 4,
+    parameter  int WIDTH   = 8,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
     input logic               i_valid,
     input logic               o_ready,
-    input T                   i_data,
+    input logic [  WIDTH-1:0] i_data,
     input logic               o_valid,
     input logic               i_ready,
-    input T                   o_data,
+    input logic [  WIDTH-1:0] o_data,
     input logic [COUNT_W-1:0] o_count
 );
 
@@ -22,11 +22,11 @@ module inr_fifo_check #(
   // Reference queue
   // ============================================================================
 
-  T     model_q[$];
-  T     model_head;
-  int   model_size;
-  logic push;
-  logic pop;
+  logic [WIDTH-1:0] model_q   [$];
+  logic [WIDTH-1:0] model_head;
+  int               model_size;
+  logic             push;
+  logic             pop;
 
   assign push = i_valid && o_ready;
   assign pop  = o_valid && i_ready;
@@ -42,7 +42,7 @@ module inr_fifo_check #(
 
   always_comb begin
     model_size = model_q.size();
-    model_head = model_size != 0 ? model_q[0] : T'(0);
+    model_head = model_size != 0 ? model_q[0] : '0;
   end
 
   // ============================================================================
@@ -80,7 +80,9 @@ module inr_fifo_check #(
 
 endmodule
 
+// The entry type goes over as a width, because it may be a type declared
+// inside the unit that instantiates the FIFO
 bind inr_fifo inr_fifo_check #(
     .DEPTH(DEPTH),
-    .T    (T)
+    .WIDTH($bits(T))
 ) u_fifo_check (.*);

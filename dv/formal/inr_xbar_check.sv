@@ -16,8 +16,8 @@ module inr_xbar_check
 );
 
   // The bank from the memory layout, kept apart from the package function
-  function automatic int bank_select(input beat_t beat);
-    return (int'(beat.meta.slot) + int'(beat.meta.beat)) % BANKS;
+  function automatic int bank_select(input slot_t slot, input beat_idx_t beat);
+    return (int'(slot) + int'(beat)) % BANKS;
   endfunction
 
   // ============================================================================
@@ -27,14 +27,16 @@ module inr_xbar_check
   beat_t model_q[PORTS][BANKS][$];
   logic  [BANKS-1:0] known;
   int    source     [BANKS];
+  int    out_bank   [BANKS];
 
   // The output names no ingress, so a bank beat is matched with the oldest
   // beat of each ingress for that bank. Beats of two ingresses that are
   // equal in every bit are interchangeable, which the match allows.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      known[bank]  = 1'b0;
-      source[bank] = 0;
+      out_bank[bank] = bank_select(o_bank_beat[bank].meta.slot, o_bank_beat[bank].meta.beat);
+      known[bank]    = 1'b0;
+      source[bank]   = 0;
       for (int port = PORTS - 1; port >= 0; port--) begin
         if (model_q[port][bank].size() != 0 && model_q[port][bank][0] == o_bank_beat[bank]) begin
           known[bank]  = 1'b1;
@@ -57,7 +59,7 @@ module inr_xbar_check
       end
       for (int port = 0; port < PORTS; port++) begin
         if (i_beat_valid[port] && o_beat_ready[port]) begin
-          model_q[port][bank_select(i_beat[port])].push_back(i_beat[port]);
+          model_q[port][bank_select(i_beat[port].meta.slot, i_beat[port].meta.beat)].push_back(i_beat[port]);
         end
       end
     end
@@ -70,8 +72,8 @@ module inr_xbar_check
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     a_bank_selected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_bank_valid[bank] |-> bank_select(o_bank_beat[bank]) == bank)
-    else $error("inr_xbar: beat for bank %0d on bank %0d", bank_select(o_bank_beat[bank]), bank);
+        o_bank_valid[bank] |-> out_bank[bank] == bank)
+    else $error("inr_xbar: beat for bank %0d on bank %0d", out_bank[bank], bank);
 
     a_beat_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_valid[bank] |-> known[bank])
