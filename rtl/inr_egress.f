@@ -6,7 +6,6 @@ inr_alu_narrow_lane.sv
 inr_alu_flags.sv
 inr_alu_narrow.sv
 inr_egress_pkg.sv
-inr_egress_flags.sv
 inr_egress_ctx.sv
 inr_egress_pending.sv
 inr_egress_done_queue.sv

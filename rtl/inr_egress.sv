@@ -57,45 +57,39 @@ module inr_egress
   end
 
   // Context view, indexed by context id = sel * PORTS + port
-  logic        [  SEND_CONTEXTS-1:0] ctx_free;
-  logic        [  SEND_CONTEXTS-1:0] ctx_busy;
-  logic        [  SEND_CONTEXTS-1:0] ctx_open;
-  slot_t       [  SEND_CONTEXTS-1:0] ctx_slot;
-  gen_t        [  SEND_CONTEXTS-1:0] ctx_gen;
-  dtype_e      [  SEND_CONTEXTS-1:0] ctx_dtype;
-  elem_count_t [  SEND_CONTEXTS-1:0] ctx_count;
-  logic        [  SEND_CONTEXTS-1:0] ctx_want;
-  logic        [  SEND_CONTEXTS-1:0] ctx_stale;
-  logic        [  SEND_CONTEXTS-1:0] late_valid;
-  flags_t      [  SEND_CONTEXTS-1:0] late_flags;
-  logic        [  SEND_CONTEXTS-1:0] late_busy;
-  logic        [  SEND_CONTEXTS-1:0] ctx_done_req;
-  send_done_t  [  SEND_CONTEXTS-1:0] ctx_done;
-  logic        [  SEND_CONTEXTS-1:0] ctx_done_ack;
-  logic        [  SEND_CONTEXTS-1:0] bind_valid;
-  logic        [  SEND_CONTEXTS-1:0] crc_valid;
-  logic        [   DONE_COUNT_W-1:0] done_count;
+  logic       [  SEND_CONTEXTS-1:0] ctx_free;
+  logic       [  SEND_CONTEXTS-1:0] ctx_busy;
+  logic       [  SEND_CONTEXTS-1:0] ctx_open;
+  slot_t      [  SEND_CONTEXTS-1:0] ctx_slot;
+  gen_t       [  SEND_CONTEXTS-1:0] ctx_gen;
+  logic       [  SEND_CONTEXTS-1:0] ctx_stale;
+  logic       [  SEND_CONTEXTS-1:0] ctx_done_req;
+  send_done_t [  SEND_CONTEXTS-1:0] ctx_done;
+  logic       [  SEND_CONTEXTS-1:0] ctx_done_ack;
+  logic       [  SEND_CONTEXTS-1:0] bind_valid;
+  logic       [  SEND_CONTEXTS-1:0] crc_valid;
+  logic       [   DONE_COUNT_W-1:0] done_count;
 
   // ============================================================================
   // Send intake
   // ============================================================================
 
-  logic                              head_valid;
-  send_req_t                         head;
-  logic                              head_bind;
-  logic                              send_bind;
-  logic                              send_drop;
-  logic                              send_push;
-  logic                              retry_kind;
-  logic                              room_r;
-  logic        [  SEND_CONTEXTS-1:0] bind_free;
-  logic        [     SEND_CTX_W-1:0] bind_ctx;
-  logic                              bind_any;
-  send_req_t                         bind_req;
-  logic        [PENDING_COUNT_W-1:0] pending_count;
-  logic        [  RETRY_COUNT_W-1:0] pending_retries;
-  logic                              pending_retries_full;
-  logic        [         BUSY_W-1:0] busy_count;
+  logic                             head_valid;
+  send_req_t                        head;
+  logic                             head_bind;
+  logic                             send_bind;
+  logic                             send_drop;
+  logic                             send_push;
+  logic                             retry_kind;
+  logic                             room_r;
+  logic       [  SEND_CONTEXTS-1:0] bind_free;
+  logic       [     SEND_CTX_W-1:0] bind_ctx;
+  logic                             bind_any;
+  send_req_t                        bind_req;
+  logic       [PENDING_COUNT_W-1:0] pending_count;
+  logic       [  RETRY_COUNT_W-1:0] pending_retries;
+  logic                             pending_retries_full;
+  logic       [         BUSY_W-1:0] busy_count;
 
   always_comb begin
     busy_count = '0;
@@ -211,13 +205,13 @@ module inr_egress
   logic      [     CRC_W-1:0] bind_crc;
   wire_hdr_t                  bind_hdr;
 
+  // The request and context are read only with the valid bit, so they load
+  // in every cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) crc_stage_valid_r <= 1'b0;
     else crc_stage_valid_r <= head_bind || send_bind;
-    if (head_bind || send_bind) begin
-      crc_stage_ctx_r <= bind_ctx;
-      crc_stage_req_r <= bind_req;
-    end
+    crc_stage_ctx_r <= bind_ctx;
+    crc_stage_req_r <= bind_req;
   end
 
   assign bind_hdr = data_header(crc_stage_req_r);
@@ -320,155 +314,6 @@ module inr_egress
   assign send_orphan = orphan_valid_r[i_send.slot] && orphan_gen_r[i_send.slot] == i_send.gen ||
       |orphan_send;
   assign bind_late = head_bind || send_orphan;
-
-  // ============================================================================
-  // Narrowing flags
-  // ============================================================================
-
-  // A root multicast in a narrow type sends its header first, so the flags of
-  // narrowing its result are gathered from the final-beat events and probe
-  // responses while it waits, two cycles after each.
-  logic        [BANKS-1:0]                    narrow_evt_valid;
-  logic        [BANKS-1:0][SEND_CONTEXTS-1:0] narrow_evt_match;
-  logic        [BANKS-1:0]                    narrow_evt_bind;
-  dtype_e      [BANKS-1:0]                    narrow_evt_dtype;
-  elem_count_t [BANKS-1:0]                    narrow_evt_count;
-  logic        [BANKS-1:0]                    narrow_evt_valid_r;
-  logic        [BANKS-1:0][SEND_CONTEXTS-1:0] narrow_evt_match_r;
-  dtype_e      [BANKS-1:0]                    narrow_evt_dtype_r;
-  elem_count_t [BANKS-1:0]                    narrow_evt_count_r;
-  logic        [BANKS-1:0][        LANES-1:0] narrow_evt_lanes;
-  logic        [BANKS-1:0]                    narrow_rsp_valid;
-  logic        [BANKS-1:0]                    narrow_rsp_valid_r;
-  logic        [BANKS-1:0][SEND_CONTEXTS-1:0] narrow_rsp_match_r;
-  dtype_e      [BANKS-1:0]                    narrow_rsp_dtype_r;
-  elem_count_t [BANKS-1:0]                    narrow_rsp_count_r;
-  beat_idx_t   [BANKS-1:0]                    narrow_rsp_beat_r;
-  lanes_t      [BANKS-1:0]                    narrow_rsp_data_r;
-  logic        [BANKS-1:0][        LANES-1:0] narrow_rsp_lanes;
-
-  // Lanes of a beat inside the element count
-  function automatic logic [LANES-1:0] lanes_in(input beat_idx_t beat, input elem_count_t count);
-    logic [LANES-1:0] lanes;
-    for (int lane = 0; lane < LANES; lane++) begin
-      lanes[lane] = ELEM_COUNT_W'({beat, LANE_IDX_W'(lane)}) < count;
-    end
-    return lanes;
-  endfunction
-
-  // Every context that matches one event holds the same operation, and so
-  // does a root multicast bound in that cycle. The type and count are then
-  // an OR over all that match, with no priority among them.
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      logic        [$bits(dtype_e)-1:0] dtype;
-      elem_count_t                      count;
-      narrow_evt_bind[bank]  = bind_hit[bank] && narrow_root(bind_req);
-      narrow_evt_match[bank] = evt_match[bank] & ctx_want;
-      if (narrow_evt_bind[bank]) narrow_evt_match[bank] |= bind_valid;
-      narrow_evt_valid[bank] = |narrow_evt_match[bank];
-      dtype                  = narrow_evt_bind[bank] ? bind_req.dtype : '0;
-      count                  = narrow_evt_bind[bank] ? bind_req.elem_count : '0;
-      for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
-        if (evt_match[bank][ctx] && ctx_want[ctx]) begin
-          dtype = dtype | ctx_dtype[ctx];
-          count = count | ctx_count[ctx];
-        end
-      end
-      narrow_evt_dtype[bank] = dtype_e'(dtype);
-      narrow_evt_count[bank] = count;
-    end
-  end
-
-  // The response tag is the context number
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      narrow_rsp_valid[bank] = i_rsp_valid[bank] && i_rsp[bank].final_beat && ctx_want[i_rsp[bank].tag];
-    end
-  end
-
-  // Type, count and beat are read only with their valid bit, so they load
-  // in every cycle. The response data are zeroed outside a valid response
-  // instead, which costs an AND a bit rather than the two cells of an enable
-  // and still keeps the narrowing logic quiet between responses.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      narrow_evt_valid_r <= '0;
-      narrow_evt_match_r <= '0;
-      narrow_rsp_valid_r <= '0;
-      narrow_rsp_match_r <= '0;
-    end else begin
-      narrow_evt_valid_r <= narrow_evt_valid;
-      narrow_evt_match_r <= narrow_evt_match;
-      narrow_rsp_valid_r <= narrow_rsp_valid;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        narrow_rsp_match_r[bank] <= narrow_rsp_valid[bank] ? SEND_CONTEXTS'(1) << i_rsp[bank].tag : '0;
-      end
-    end
-    narrow_evt_dtype_r <= narrow_evt_dtype;
-    narrow_evt_count_r <= narrow_evt_count;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      narrow_rsp_dtype_r[bank] <= ctx_dtype[i_rsp[bank].tag];
-      narrow_rsp_count_r[bank] <= ctx_count[i_rsp[bank].tag];
-      narrow_rsp_beat_r[bank]  <= i_rsp[bank].beat;
-      narrow_rsp_data_r[bank]  <= narrow_rsp_valid[bank] ? i_rsp[bank].data : '0;
-    end
-  end
-
-  // Lanes are compared after the register, off the path of the event
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_lanes
-    assign narrow_evt_lanes[bank] = lanes_in(evt_r[bank].beat, narrow_evt_count_r[bank]);
-    assign narrow_rsp_lanes[bank] = lanes_in(narrow_rsp_beat_r[bank], narrow_rsp_count_r[bank]);
-  end
-
-  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] narrow_match;
-  flags_t [2*BANKS-1:0]                    narrow_flags;
-  logic   [2*BANKS-1:0][SEND_CONTEXTS-1:0] narrow_busy;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_flags
-    inr_egress_flags u_evt_flags (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(narrow_evt_valid_r[bank]),
-        .i_dtype(narrow_evt_dtype_r[bank]),
-        .i_lanes(narrow_evt_lanes[bank]),
-        .i_data (evt_r[bank].data),
-        .i_match(narrow_evt_match_r[bank]),
-        .i_bind (bind_valid),
-        .o_match(narrow_match[bank]),
-        .o_flags(narrow_flags[bank]),
-        .o_busy (narrow_busy[bank])
-    );
-
-    inr_egress_flags u_rsp_flags (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(narrow_rsp_valid_r[bank]),
-        .i_dtype(narrow_rsp_dtype_r[bank]),
-        .i_lanes(narrow_rsp_lanes[bank]),
-        .i_data (narrow_rsp_data_r[bank]),
-        .i_match(narrow_rsp_match_r[bank]),
-        .i_bind (bind_valid),
-        .o_match(narrow_match[BANKS+bank]),
-        .o_flags(narrow_flags[BANKS+bank]),
-        .o_busy (narrow_busy[BANKS+bank])
-    );
-  end
-
-  always_comb begin
-    late_valid = '0;
-    late_flags = '0;
-    late_busy  = '0;
-    for (int source = 0; source < 2 * BANKS; source++) begin
-      late_busy = late_busy | narrow_busy[source];
-      for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin
-        if (narrow_match[source][ctx]) begin
-          late_valid[ctx] = 1'b1;
-          late_flags[ctx] = late_flags[ctx] | narrow_flags[source];
-        end
-      end
-    end
-  end
 
   // ============================================================================
   // Read-back arbitration
@@ -625,45 +470,33 @@ module inr_egress
   // ============================================================================
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic        [CTX_PER_PORT-1:0]                   bind_port;
-    logic        [CTX_PER_PORT-1:0]                   crc_port;
-    logic        [CTX_PER_PORT-1:0]                   free_port;
-    logic        [CTX_PER_PORT-1:0]                   busy_port;
-    logic        [CTX_PER_PORT-1:0]                   open_port;
-    slot_t       [CTX_PER_PORT-1:0]                   slot_port;
-    gen_t        [CTX_PER_PORT-1:0]                   gen_port;
-    dtype_e      [CTX_PER_PORT-1:0]                   dtype_port;
-    elem_count_t [CTX_PER_PORT-1:0]                   count_port;
-    logic        [CTX_PER_PORT-1:0]                   want_port;
-    logic        [CTX_PER_PORT-1:0]                   stale_port;
-    logic        [CTX_PER_PORT-1:0]                   late_valid_port;
-    flags_t      [CTX_PER_PORT-1:0]                   late_flags_port;
-    logic        [CTX_PER_PORT-1:0]                   late_busy_port;
-    logic        [CTX_PER_PORT-1:0]                   done_req_port;
-    send_done_t  [CTX_PER_PORT-1:0]                   done_port;
-    logic        [CTX_PER_PORT-1:0]                   done_ack_port;
-    logic        [       BANKS-1:0][CTX_PER_PORT-1:0] match_port;
+    logic       [CTX_PER_PORT-1:0]                   bind_port;
+    logic       [CTX_PER_PORT-1:0]                   crc_port;
+    logic       [CTX_PER_PORT-1:0]                   free_port;
+    logic       [CTX_PER_PORT-1:0]                   busy_port;
+    logic       [CTX_PER_PORT-1:0]                   open_port;
+    slot_t      [CTX_PER_PORT-1:0]                   slot_port;
+    gen_t       [CTX_PER_PORT-1:0]                   gen_port;
+    logic       [CTX_PER_PORT-1:0]                   stale_port;
+    logic       [CTX_PER_PORT-1:0]                   done_req_port;
+    send_done_t [CTX_PER_PORT-1:0]                   done_port;
+    logic       [CTX_PER_PORT-1:0]                   done_ack_port;
+    logic       [       BANKS-1:0][CTX_PER_PORT-1:0] match_port;
 
     for (genvar sel = 0; sel < CTX_PER_PORT; sel++) begin : g_sel
       localparam int Ctx = sel * PORTS + port;
 
-      assign bind_port[sel]       = bind_valid[Ctx];
-      assign crc_port[sel]        = crc_valid[Ctx];
-      assign ctx_free[Ctx]        = free_port[sel];
-      assign ctx_busy[Ctx]        = busy_port[sel];
-      assign ctx_open[Ctx]        = open_port[sel];
-      assign ctx_slot[Ctx]        = slot_port[sel];
-      assign ctx_gen[Ctx]         = gen_port[sel];
-      assign ctx_dtype[Ctx]       = dtype_port[sel];
-      assign ctx_count[Ctx]       = count_port[sel];
-      assign ctx_want[Ctx]        = want_port[sel];
-      assign ctx_stale[Ctx]       = stale_port[sel];
-      assign late_valid_port[sel] = late_valid[Ctx];
-      assign late_flags_port[sel] = late_flags[Ctx];
-      assign late_busy_port[sel]  = late_busy[Ctx];
-      assign ctx_done_req[Ctx]    = done_req_port[sel];
-      assign ctx_done[Ctx]        = done_port[sel];
-      assign done_ack_port[sel]   = ctx_done_ack[Ctx];
+      assign bind_port[sel]     = bind_valid[Ctx];
+      assign crc_port[sel]      = crc_valid[Ctx];
+      assign ctx_free[Ctx]      = free_port[sel];
+      assign ctx_busy[Ctx]      = busy_port[sel];
+      assign ctx_open[Ctx]      = open_port[sel];
+      assign ctx_slot[Ctx]      = slot_port[sel];
+      assign ctx_gen[Ctx]       = gen_port[sel];
+      assign ctx_stale[Ctx]     = stale_port[sel];
+      assign ctx_done_req[Ctx]  = done_req_port[sel];
+      assign ctx_done[Ctx]      = done_port[sel];
+      assign done_ack_port[sel] = ctx_done_ack[Ctx];
 
       for (genvar bank = 0; bank < BANKS; bank++) begin : g_match
         assign match_port[bank][sel] = evt_match_r[bank][Ctx];
@@ -689,13 +522,7 @@ module inr_egress
         .o_ctx_open  (open_port),
         .o_ctx_slot  (slot_port),
         .o_ctx_gen   (gen_port),
-        .o_ctx_dtype (dtype_port),
-        .o_ctx_count (count_port),
-        .o_ctx_want  (want_port),
         .o_ctx_stale (stale_port),
-        .i_late_valid(late_valid_port),
-        .i_late_flags(late_flags_port),
-        .i_late_busy (late_busy_port),
         .i_evt_valid (evt_valid_r),
         .i_evt       (evt_r),
         .i_evt_match (match_port),
@@ -850,21 +677,6 @@ module inr_egress
 
     a_one_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_grant[bank]));
-  end
-
-  // Sources of one narrowing event agree, so the OR of them is their value
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_narrow_check
-    for (genvar ctx = 0; ctx < SEND_CONTEXTS; ctx++) begin : g_ctx
-      a_narrow_same_op :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          evt_match[bank][ctx] && ctx_want[ctx] |->
-          ctx_dtype[ctx] == narrow_evt_dtype[bank] && ctx_count[ctx] == narrow_evt_count[bank]);
-    end
-
-    a_narrow_bind_same_op :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        narrow_evt_bind[bank] |->
-        bind_req.dtype == narrow_evt_dtype[bank] && bind_req.elem_count == narrow_evt_count[bank]);
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check

@@ -30,11 +30,6 @@ module inr_egress_ctx
     input logic                  i_rsp_stored,
     input flags_t                i_rsp_flags,
 
-    // Narrowing flags of final beats, for a root multicast
-    input logic   i_late_valid,
-    input flags_t i_late_flags,
-    input logic   i_late_busy,
-
     // Reads
     input  logic      i_rd_issue,
     input  logic      i_probe_grant,
@@ -141,8 +136,6 @@ module inr_egress_ctx
       known_nxt[i_rsp_beat] = 1'b1;
       flags_nxt             = flags_nxt | i_rsp_flags;
     end
-
-    if (i_late_valid) flags_nxt = flags_nxt | i_late_flags;
 
     if (i_bind_valid) begin
       known_nxt = i_bind_known;
@@ -259,7 +252,7 @@ module inr_egress_ctx
   // so the context is not rebound until all of them have returned.
   assign o_free = state_r == CTX_IDLE && outstanding_r == '0;
   assign o_eligible = state_r == CTX_WAIT &&
-      (req_r.kind != SEND_ROOT_MCAST || (full_r && outstanding_r == '0 && !i_late_busy));
+      (req_r.kind != SEND_ROOT_MCAST || (full_r && outstanding_r == '0));
 
   assign o_state = state_r;
   assign o_req = req_r;

@@ -77,11 +77,6 @@ package inr_egress_pkg;
     return is_upward(req.kind) ? 3'd2 : elem_bytes_log2(req.dtype);
   endfunction
 
-  // Root multicasts whose header waits for the narrowing flags
-  function automatic logic narrow_root(input send_req_t req);
-    return req.kind == SEND_ROOT_MCAST && req.dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
-  endfunction
-
   // Data packet header with the flags and CRC left at zero
   function automatic wire_hdr_t data_header(input send_req_t req);
     wire_hdr_t hdr;
@@ -135,7 +130,7 @@ package inr_egress_pkg;
   endfunction
 
   // ============================================================================
-  // Late flags
+  // Header flags
   // ============================================================================
 
   // The CRC is affine in its input, so the flags of a root multicast, known

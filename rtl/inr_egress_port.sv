@@ -14,27 +14,19 @@ module inr_egress_port
     input logic i_rst_n,
 
     // Binding
-    input  logic        [  CTX_PER_PORT-1:0] i_bind_valid,
-    input  send_req_t                        i_bind_req,
-    input  logic                             i_bind_late,
-    input  logic        [BEATS_PER_SLOT-1:0] i_bind_known,
-    input  flags_t                           i_bind_flags,
-    input  logic        [  CTX_PER_PORT-1:0] i_crc_valid,
-    input  logic        [         CRC_W-1:0] i_crc,
-    output logic        [  CTX_PER_PORT-1:0] o_ctx_free,
-    output logic        [  CTX_PER_PORT-1:0] o_ctx_busy,
-    output logic        [  CTX_PER_PORT-1:0] o_ctx_open,
-    output slot_t       [  CTX_PER_PORT-1:0] o_ctx_slot,
-    output gen_t        [  CTX_PER_PORT-1:0] o_ctx_gen,
-    output dtype_e      [  CTX_PER_PORT-1:0] o_ctx_dtype,
-    output elem_count_t [  CTX_PER_PORT-1:0] o_ctx_count,
-    output logic        [  CTX_PER_PORT-1:0] o_ctx_want,
-    output logic        [  CTX_PER_PORT-1:0] o_ctx_stale,
-
-    // Narrowing flags of final beats
-    input logic   [CTX_PER_PORT-1:0] i_late_valid,
-    input flags_t [CTX_PER_PORT-1:0] i_late_flags,
-    input logic   [CTX_PER_PORT-1:0] i_late_busy,
+    input  logic      [  CTX_PER_PORT-1:0] i_bind_valid,
+    input  send_req_t                      i_bind_req,
+    input  logic                           i_bind_late,
+    input  logic      [BEATS_PER_SLOT-1:0] i_bind_known,
+    input  flags_t                         i_bind_flags,
+    input  logic      [  CTX_PER_PORT-1:0] i_crc_valid,
+    input  logic      [         CRC_W-1:0] i_crc,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_free,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_busy,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_open,
+    output slot_t     [  CTX_PER_PORT-1:0] o_ctx_slot,
+    output gen_t      [  CTX_PER_PORT-1:0] o_ctx_gen,
+    output logic      [  CTX_PER_PORT-1:0] o_ctx_stale,
 
     // Matched final-beat events
     input logic       [BANKS-1:0]                   i_evt_valid,
@@ -172,9 +164,6 @@ module inr_egress_port
         .i_rsp_final      (rsp_final),
         .i_rsp_stored     (rsp_stored),
         .i_rsp_flags      (rsp_flags),
-        .i_late_valid     (i_late_valid[sel]),
-        .i_late_flags     (i_late_flags[sel]),
-        .i_late_busy      (i_late_busy[sel]),
         .i_rd_issue       (rd_issue[sel]),
         .i_probe_grant    (probe_grant[sel]),
         .o_probe_valid    (probe_valid[sel]),
@@ -198,14 +187,11 @@ module inr_egress_port
         .o_done           (o_done[sel])
     );
 
-    assign o_ctx_busy[sel]  = ctx_state[sel] != CTX_IDLE;
-    assign o_ctx_open[sel]  = ctx_state[sel] inside {CTX_WAIT, CTX_ACTIVE} && !resend;
-    assign o_ctx_slot[sel]  = ctx_req[sel].slot;
-    assign o_ctx_gen[sel]   = ctx_req[sel].gen;
-    assign o_ctx_dtype[sel] = ctx_req[sel].dtype;
-    assign o_ctx_count[sel] = ctx_req[sel].elem_count;
-    assign o_ctx_want[sel]  = ctx_state[sel] == CTX_WAIT && narrow_root(ctx_req[sel]);
-    assign o_done_req[sel]  = ctx_state[sel] == CTX_FINISH;
+    assign o_ctx_busy[sel] = ctx_state[sel] != CTX_IDLE;
+    assign o_ctx_open[sel] = ctx_state[sel] inside {CTX_WAIT, CTX_ACTIVE} && !resend;
+    assign o_ctx_slot[sel] = ctx_req[sel].slot;
+    assign o_ctx_gen[sel]  = ctx_req[sel].gen;
+    assign o_done_req[sel] = ctx_state[sel] == CTX_FINISH;
   end
 
   // ============================================================================
@@ -709,7 +695,7 @@ module inr_egress_port
   // ============================================================================
 
   // Downward packets of the 16-bit and 8-bit types take two more stages. The
-  // header flags of a root multicast were collected before it started, so
+  // final beats bring the narrowing flags of a root multicast with them, so
   // the flags raised here are not used.
   typedef struct packed {
     token_e               token;

@@ -26,7 +26,6 @@ inr_ingress_align.sv
 inr_ingress_release.sv
 inr_ingress.sv
 inr_xbar.sv
-inr_egress_flags.sv
 inr_egress_ctx.sv
 inr_egress_pending.sv
 inr_egress_done_queue.sv

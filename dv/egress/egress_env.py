@@ -99,12 +99,13 @@ class EgressBench:
         flags = [rng.getrandbits(4) if rng.random() < flag_rate else 0
                  for _ in range(m.BEATS_PER_SLOT)]
         poison = [int(beat in poison_beats) for beat in range(m.BEATS_PER_SLOT)]
-        image = m.SlotImage(gen, words, flags, poison)
+        image = m.SlotImage(gen, words, flags, poison, merge_flags=flags)
         if final:
             image.final_cycle = [-1000] * m.BEATS_PER_SLOT
         if partial:
             # A RESULT store raises no flags
             image.flags = [0] * m.BEATS_PER_SLOT
+            image.merge_flags = image.flags
             image.partial = [[rng.getrandbits(32) for _ in range(m.LANES)]
                              for _ in range(m.BEATS_PER_SLOT)]
         self.images[slot] = image
@@ -360,6 +361,7 @@ class EgressBench:
         }
         self.issued_count += 1
         self.retries_out += request.kind in m.RETRY_KINDS
+        image.flags = m.bank_flags(request, image)
         self.expected[key] = m.data_packet(request, image)
         for offset, beat in plan:
             bank = m.bank_of(request.slot, beat)

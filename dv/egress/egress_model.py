@@ -202,6 +202,8 @@ class SlotImage:
 
     gen: int
     words: list
+    # Flags of the final-beat events and read-back responses, as the bank
+    # gives them: the merge flags below, ORed with the narrowing flags
     flags: list
     poison: list
     final_cycle: list = field(default_factory=lambda: [None] * BEATS_PER_SLOT)
@@ -212,6 +214,30 @@ class SlotImage:
     stored: list = None
     # Data of the final-beat events when they differ from the read-back
     event_words: list = None
+    merge_flags: list = None
+
+
+def bank_flags(request, image):
+    """Flags of each beat as the bank reports them for the request's operation.
+
+    A word's flags are its merge flags ORed with the flags of narrowing its
+    lanes inside the element count to the group's type. Words stored from a
+    RESULT raise none.
+    """
+    dtype = DType(request.dtype)
+    flags = []
+    for beat in range(BEATS_PER_SLOT):
+        stored = image.partial is not None or bool(image.stored and image.stored[beat])
+        if stored:
+            flags.append(0)
+            continue
+        value = image.merge_flags[beat]
+        lanes = min(LANES, request.elem_count - beat * LANES)
+        if dtype in NARROW and lanes > 0:
+            words = np.array(image.words[beat][:lanes], dtype=np.uint32).view(np.float32)
+            value |= narrow(words, dtype)[1]
+        flags.append(value)
+    return flags
 
 
 # ==============================================================================
@@ -272,9 +298,9 @@ def data_packet(request, image):
     upward = request.kind in (SEND_UP_PARTIAL, SEND_RESEND)
     count = request.elem_count
     used = beats_of(count)
-    payload, narrow_flags = wire_payload(request, image)
+    payload, _ = wire_payload(request, image)
     if request.kind == SEND_ROOT_MCAST:
-        header_flags = narrow_flags
+        header_flags = 0
         for beat in range(used):
             header_flags |= image.flags[beat]
     elif request.kind in (SEND_RESULT_MCAST, SEND_REPLAY):
@@ -323,8 +349,6 @@ def expected_done(request, image, sent):
         for beat in range(used):
             flags |= image.flags[beat]
             poisoned |= image.poison[beat]
-        if request.kind == SEND_ROOT_MCAST:
-            flags |= wire_payload(request, image)[1]
     return {
         "kind": request.kind, "slot": request.slot, "gen": request.gen, "group": request.group,
         "seq": request.seq, "sent": int(sent), "poisoned": poisoned, "flags": flags,

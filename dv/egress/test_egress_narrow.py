@@ -134,7 +134,7 @@ async def test_narrow_packing(dut):
 
 @cocotb.test()
 async def test_narrow_root_flags(dut):
-    """Root multicasts add the narrowing flags to the header, events in any order."""
+    """Root multicast headers carry the narrowing flags that come with the final beats."""
     bench = await start(dut, 22)
     bench.tready_prob = [0.9, 0.7, 1.0, 0.8]
     pool = SlotPool(bench)
