@@ -60,8 +60,11 @@ module inr_egress_pending
   // Head prefetch
   // ============================================================================
 
-  // The RAM reads one cycle after its address, so a fetch is started only
-  // when the head register will be free by the time the word arrives.
+  // The RAM data are defined only in the cycle after a read, so the head
+  // register takes them then and holds them. A fetch is started only when
+  // the head register will be free by the time the word arrives. A fetch
+  // reads only words pushed at an earlier edge, because the queue is never
+  // full when it pushes, so it never reads the word being written.
   assign fetch = stored_r != '0 && !fetch_r && (!head_valid_r || i_pop);
 
   always_ff @(posedge i_clk) begin
@@ -110,6 +113,24 @@ module inr_egress_pending
   // ============================================================================
 
 `ifndef SYNTHESIS
+  // A fetch of the word pushed at the edge before, the nearest that a read
+  // comes to a write
+  logic push_r;
+  logic fetch_fresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) push_r <= 1'b0;
+    else push_r <= i_push;
+  end
+
+  assign fetch_fresh = fetch && push_r && stored_r == COUNT_W'(1);
+
+  c_fetch_fresh :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fresh);
+
+  a_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch && i_push |-> rd_ptr_r != wr_ptr_r);
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> int'(o_count) < DEPTH);
 

@@ -41,13 +41,14 @@ package inr_egress_pkg;
     TOKEN_CTRL  = 2'd3
   } token_e;
 
-  // Output beat with the context whose send it ends, if any
+  // Output beat with the context whose send it ends, if any. TKEEP is kept
+  // as the index of its last byte.
   typedef struct packed {
     logic                     send_last;
     logic [CTX_SEL_W-1:0]     send_sel;
     logic [EGRESS_USER_W-1:0] tuser;
     logic                     tlast;
-    logic [AXIS_KEEP_W-1:0]   tkeep;
+    logic [KEEP_IDX_W-1:0]    last_byte;
     logic [AXIS_DATA_W-1:0]   tdata;
   } out_beat_t;
 

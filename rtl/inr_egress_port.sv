@@ -637,50 +637,57 @@ module inr_egress_port
 
   wire_hdr_t                     pkt_hdr_r;
   logic      [EGRESS_USER_W-1:0] pkt_tuser_r;
-  logic      [  AXIS_KEEP_W-1:0] pkt_keep_r;
+  logic      [   KEEP_IDX_W-1:0] pkt_last_byte_r;
   dtype_e                        pkt_dtype_r;
   logic      [              2:0] pkt_size_r;
-  logic      [  AXIS_KEEP_W-1:0] act_keep;
   logic      [   KEEP_IDX_W-1:0] act_last_byte;
   logic      [    PAYLOAD_W-1:0] act_bytes;
+  logic                          pkt_start;
+  logic                          pkt_keep;
 
   // Last byte of the packet within its last beat, (32 + n * size - 1) mod 128
   assign act_bytes = PAYLOAD_W'(act_req.elem_count) << act_size;
   assign act_last_byte = KEEP_IDX_W'(act_bytes + (HDR_BYTES - 1));
-
-  assign act_keep[0] = 1'b1;
-  for (genvar byte_index = 1; byte_index < AXIS_KEEP_W; byte_index++) begin : g_keep
-    assign act_keep[byte_index] = KEEP_IDX_W'(byte_index) <= act_last_byte;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
     else s1_valid_r <= data_issue || flush_issue || ctrl_issue;
   end
 
+  // The item fields are read only with s1_valid_r, so they load in every cycle
   always_ff @(posedge i_clk) begin
-    if (data_issue || flush_issue || ctrl_issue) begin
-      s1_last_r    <= last_issue || ctrl_issue;
-      s1_poison_r  <= (data_issue && entry_poison_r[head]) || (last_issue && act_stale);
-      s1_narrow_r  <= !ctrl_issue && act_narrow;
-      s1_emit_r    <= !data_issue || issue_emit;
-      s1_quarter_r <= issue_quarter;
-      s1_sel_r     <= active_sel_r;
-      if (ctrl_issue) s1_token_r <= TOKEN_CTRL;
-      else if (flush_issue) s1_token_r <= TOKEN_FLUSH;
-      else if (next_r == '0) s1_token_r <= TOKEN_FIRST;
-      else s1_token_r <= TOKEN_MID;
-    end
+    s1_last_r    <= last_issue || ctrl_issue;
+    s1_poison_r  <= (data_issue && entry_poison_r[head]) || (last_issue && act_stale);
+    s1_narrow_r  <= !ctrl_issue && act_narrow;
+    s1_emit_r    <= !data_issue || issue_emit;
+    s1_quarter_r <= issue_quarter;
+    s1_sel_r     <= active_sel_r;
+    if (ctrl_issue) s1_token_r <= TOKEN_CTRL;
+    else if (flush_issue) s1_token_r <= TOKEN_FLUSH;
+    else if (next_r == '0) s1_token_r <= TOKEN_FIRST;
+    else s1_token_r <= TOKEN_MID;
+  end
 
-    if (ctrl_issue) begin
-      pkt_hdr_r   <= i_ctrl.hdr;
-      pkt_tuser_r <= i_ctrl.tuser;
-    end else if (data_issue && next_r == '0) begin
-      pkt_hdr_r   <= act_hdr;
-      pkt_tuser_r <= tuser_of(act_req.multicast, act_req.dest);
-      pkt_keep_r  <= act_keep;
-      pkt_dtype_r <= act_req.dtype;
-      pkt_size_r  <= act_size;
+  // Packet fields, held for the whole packet
+  assign pkt_start = data_issue && next_r == '0;
+  assign pkt_keep  = !ctrl_issue && !pkt_start;
+
+  always_ff @(posedge i_clk) begin
+    pkt_hdr_r <= {$bits(
+        wire_hdr_t
+    ) {ctrl_issue}} & i_ctrl.hdr | {$bits(
+        wire_hdr_t
+    ) {pkt_start}} & act_hdr | {$bits(
+        wire_hdr_t
+    ) {pkt_keep}} & pkt_hdr_r;
+    pkt_tuser_r <= {EGRESS_USER_W{ctrl_issue}} & i_ctrl.tuser |
+        {EGRESS_USER_W{pkt_start}} & tuser_of(
+        act_req.multicast, act_req.dest
+    ) | {EGRESS_USER_W{pkt_keep}} & pkt_tuser_r;
+    if (pkt_start) begin
+      pkt_last_byte_r <= act_last_byte;
+      pkt_dtype_r     <= act_req.dtype;
+      pkt_size_r      <= act_size;
     end
   end
 
@@ -750,6 +757,9 @@ module inr_egress_port
   logic      [ 2*QUARTERS-1:0][QUARTER_W-1:0] window;
   logic      [   QUARTERS-1:0][QUARTER_W-1:0] base;
   logic      [   QUARTERS-1:0][QUARTER_W-1:0] hold_r;
+  logic                                       hold_load;
+  logic                                       hold_upper;
+  logic                                       hold_lower;
   logic                                       discard_r;
   logic                                       discard;
   out_beat_t                                  out_beat;
@@ -798,10 +808,14 @@ module inr_egress_port
     end
   end
 
+  assign hold_load  = pack_valid && pack_item.token inside {TOKEN_FIRST, TOKEN_MID};
+  assign hold_upper = hold_load && pack_item.emit;
+  assign hold_lower = hold_load && !pack_item.emit;
+
   always_ff @(posedge i_clk) begin
-    if (pack_valid && pack_item.token inside {TOKEN_FIRST, TOKEN_MID}) begin
-      hold_r <= pack_item.emit ? window[2*QUARTERS-1:QUARTERS] : window[QUARTERS-1:0];
-    end
+    hold_r <= {AXIS_DATA_W{hold_upper}} & window[2*QUARTERS-1:QUARTERS] |
+        {AXIS_DATA_W{hold_lower}} & window[QUARTERS-1:0] |
+        {AXIS_DATA_W{!hold_load}} & hold_r;
   end
 
   assign discard = pack_item.poison || (pack_item.token != TOKEN_FIRST && discard_r);
@@ -812,14 +826,14 @@ module inr_egress_port
   end
 
   always_comb begin
-    out_beat       = '0;
-    out_beat.tdata = window[QUARTERS-1:0];
-    out_beat.tlast = pack_item.last;
-    out_beat.tkeep = pack_item.last ? pkt_keep_r : '1;
-    out_beat.tuser = pkt_tuser_r;
+    out_beat           = '0;
+    out_beat.tdata     = window[QUARTERS-1:0];
+    out_beat.tlast     = pack_item.last;
+    out_beat.last_byte = pack_item.last ? pkt_last_byte_r : '1;
+    out_beat.tuser     = pkt_tuser_r;
     if (pack_item.token == TOKEN_CTRL) begin
       out_beat.tdata = (AXIS_DATA_W)'(pkt_hdr_r);
-      out_beat.tkeep = {(AXIS_KEEP_W - HDR_BYTES)'(0), {HDR_BYTES{1'b1}}};
+      out_beat.last_byte = KEEP_IDX_W'(HDR_BYTES - 1);
     end
     if (pack_item.last && pack_item.token != TOKEN_CTRL) begin
       out_beat.tuser[TUSER_DISCARD_BIT] = discard;
@@ -832,31 +846,59 @@ module inr_egress_port
   // Output queue
   // ============================================================================
 
-  logic      out_push;
-  logic      out_ready;
-  out_beat_t out_head;
+  // Entry 0 is the head, and a pop moves every entry down by one. Each entry
+  // takes the one above it, the new beat or its own value through a one-hot
+  // AND-OR, which costs less than the enable and read select of a ring.
+  out_beat_t [  OUT_DEPTH-1:0] out_entry_r;
+  logic      [OUT_COUNT_W-1:0] out_count_r;
+  logic                        out_push;
+  logic                        out_pop;
+  logic                        out_ready;
+  out_beat_t                   out_head;
 
-  assign out_push = pack_valid && pack_item.emit;
+  assign out_push  = pack_valid && pack_item.emit;
+  assign out_pop   = o_tvalid && i_tready;
+  assign out_ready = out_count_r != OUT_COUNT_W'(OUT_DEPTH);
+  assign out_count = out_count_r;
+  assign out_head  = out_entry_r[0];
+  assign o_tvalid  = out_count_r != '0;
 
-  inr_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .T    (out_beat_t)
-  ) u_out (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_ready),
-      .i_data (out_beat),
-      .o_valid(o_tvalid),
-      .i_ready(i_tready),
-      .o_data (out_head),
-      .o_count(out_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_count_r <= '0;
+    else out_count_r <= out_count_r + OUT_COUNT_W'(out_push) - OUT_COUNT_W'(out_pop);
+  end
+
+  for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_out_entry
+    logic      shift;
+    logic      load;
+    logic      keep;
+    out_beat_t above;
+
+    if (entry < OUT_DEPTH - 1) begin : g_above
+      assign shift = out_pop && OUT_COUNT_W'(entry + 1) < out_count_r;
+      assign above = out_entry_r[entry+1];
+    end else begin : g_top
+      assign shift = 1'b0;
+      assign above = '0;
+    end
+
+    assign load = out_push && OUT_COUNT_W'(entry) == out_count_r - OUT_COUNT_W'(out_pop);
+    assign keep = !shift && !load;
+
+    always_ff @(posedge i_clk) begin
+      out_entry_r[entry] <= {$bits(out_beat_t) {shift}} & above |
+          {$bits(out_beat_t) {load}} & out_beat | {$bits(out_beat_t) {keep}} & out_entry_r[entry];
+    end
+  end
 
   assign o_tdata = out_head.tdata;
-  assign o_tkeep = out_head.tkeep;
   assign o_tlast = out_head.tlast;
   assign o_tuser = out_head.tuser;
+
+  assign o_tkeep[0] = 1'b1;
+  for (genvar byte_index = 1; byte_index < AXIS_KEEP_W; byte_index++) begin : g_keep
+    assign o_tkeep[byte_index] = KEEP_IDX_W'(byte_index) <= out_head.last_byte;
+  end
 
   // Send-done on the last beat
   always_comb begin
@@ -871,6 +913,18 @@ module inr_egress_port
 `ifndef SYNTHESIS
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
+
+  a_out_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(out_count_r) <= OUT_DEPTH);
+
+  for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_out_check
+    a_out_one_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(g_out_entry[entry].shift && g_out_entry[entry].load));
+  end
+
+  a_pkt_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ctrl_issue && pkt_start));
 
   a_pack_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -79,6 +79,8 @@ class EgressBench:
         self.drop_count = 0
         self.discard_count = 0
         self.done_cycles = []
+        self.driven = {}
+        self.fresh_checks = {}
 
     def error(self, text):
         if len(self.errors) < 40:
@@ -226,6 +228,7 @@ class EgressBench:
             if int(dut.o_tvalid.value) or int(dut.o_done_valid.value) or int(dut.o_rd_valid.value):
                 self.error("an output valid in the first cycle after reset")
         self.step_counts()
+        self.step_pending()
         self.step_ports()
         self.step_done_and_sends()
         self.step_ctrl()
@@ -345,6 +348,8 @@ class EgressBench:
             dut.i_send_valid.value = 0
             return
         request = item.request
+        self.driven[self.now] = request
+        self.driven.pop(self.now - 8, None)
         dut.i_send_valid.value = 1
         dut.i_send.value = m.pack(m.SEND_REQ_FIELDS, request.fields())
         self.issue(request, item.plan)
@@ -520,6 +525,27 @@ class EgressBench:
                 "data": self.rng.getrandbits(1024),
             }
         self.responses[self.now + self.rd_latency][bank] = response
+
+    def step_pending(self):
+        """Check the head of the pending queue after each fetch of a word just pushed.
+
+        fetch_fresh seen at this edge reads the word of the request driven one
+        cycle earlier, and the head register holds it two cycles later.
+        """
+        pending = self.dut.u_pending
+        request = self.fresh_checks.pop(self.now, None)
+        if request is not None:
+            head = m.unpack(m.SEND_REQ_FIELDS, int(pending.head_r.value))
+            if head != request.fields():
+                self.error(f"pending head after a fresh read: {head}, expected {request.fields()}")
+            self.stats["pending_fresh_checked"] += 1
+        if int(pending.fetch_fresh.value):
+            request = self.driven.get(self.now - 1)
+            if request is None:
+                self.error("pending queue read a word with no request driven the cycle before")
+            else:
+                self.fresh_checks[self.now + 2] = request
+            self.stats["pending_fresh_reads"] += 1
 
     def step_counts(self):
         count = int(self.dut.o_count.value)

@@ -180,6 +180,8 @@ async def test_context_exhaustion(dut):
     await finish(bench)
     if bench.stats["reads_not_final"] == 0:
         bench.error("no late-bound send polled a beat that was not final yet")
+    if bench.stats["pending_fresh_checked"] == 0:
+        bench.error("the pending queue never read a word in the cycle after its write")
     assert not bench.errors, bench.errors[0]
 
 
