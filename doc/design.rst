@@ -436,6 +436,16 @@ order in which they entered. Because the RAM read takes a cycle and the next
 entry is fetched only when the head register will be free, the queue binds
 at most one send every second cycle.
 
+The RAM data are defined only in the cycle after a read, so the head register
+takes them in that cycle and holds them until the bind. A fetch reads only a
+word pushed at an earlier edge. The read and write pointers are equal only
+while the RAM holds no word or every word, and a push never meets a full
+queue, so a fetch never reads the word being written (assertion
+a_read_not_written). The nearest case, a fetch of the word pushed at the edge
+before, is named ``fetch_fresh`` and covered by c_fetch_fresh. The egress
+bench samples it and checks the head register two cycles later against the
+request that was pushed.
+
 Each slot has at most one waiting send that ends a phase, which 512 entries
 cover. The other 64 entries hold replays and resends, whose slots have
 already ended their phase. A registered count of the replays and resends in
@@ -482,6 +492,15 @@ the narrowing stages, because the shorter path would overtake them. Credits
 count the output beats that the beats in flight will push, so the four-entry
 output queue sustains one slot beat per cycle.
 
+The output queue is a shift queue whose entry 0 drives the port. A pop moves
+every entry down by one, and each entry takes the entry above it, the new
+beat or its own value through a one-hot AND-OR. This costs one cell a bit
+where a ring would need an enable of two cells a bit in every entry and a
+four-way read select. TKEEP is queued as the index of the last byte of the
+beat and decoded at the port. The hold register of the packing and the
+packet's header and TUSER registers use the same AND-OR in place of an
+enable.
+
 Send-done
 ---------
 
@@ -526,31 +545,22 @@ The header flags of each downward packet are listed in the following table.
 =================  ============  ==============================================
 Packet             Payload       Header flags
 =================  ============  ==============================================
-Root multicast     Group type    Final-beat flags and narrowing flags, ORed
+Root multicast     Group type    The flags of its final beats, ORed
 Result multicast   Group type    The RESULT's flags
 Replay             Group type    The flags of the request
 =================  ============  ==============================================
 
-The header of a root multicast leaves with its first output beat, so the
-narrowing flags are gathered while it waits for its beats. Final-beat events
-and probe responses of a waiting root multicast in a narrow type pass through
-one of eight flag units (``inr_egress_flags``, one per bank for events and one
-per bank for responses). A flag unit holds 32 narrowing lanes whose data
-outputs are left open, so only the logic of their flags is built, and it
-masks the flags of the lanes past the element count. A lane of zeros would
-raise no flag, so the flags are those of narrowing the beat with those lanes
-zeroed. They reach the context two cycles later, and the context is not
-eligible while flags for it are in flight. The send-done of a root multicast
-carries the same flags, so a later replay repeats them. A RESULT received in
-a narrow type is widened exactly at the ingress, so narrowing it again gives
-back its bits and raises no flag.
-
-Every context that matches an event, and a root multicast bound in the same
-cycle, belongs to the operation of the event's slot and generation, so the
-type and element count for the flag unit are an OR over all of them rather
-than a priority select (assertions a_narrow_same_op and
-a_narrow_bind_same_op). The count is registered, and the lanes inside it are
-compared after the register, off the path of the event.
+The bank gives the complete flags of a word with each final-beat event and
+read-back response. These are the merge flags ORed with the flags of
+narrowing the final value to the group's type, with the lanes past the
+element count masked. A word stored from a RESULT carries none. A context ORs
+the flags of every event and final response that it takes, so a root
+multicast has its header flags once its last beat is known, and the header
+leaves with its first output beat. The header CRC of every data packet is
+computed at bind with zero flags, and the packet's flags are folded in when
+it starts, by XOR with one constant per flag bit. The send-done of a root multicast carries the same
+flags, so a later replay repeats them. The egress narrows only the data, and
+the flags of its own narrowing stages are not used.
 
 Early events
 ------------
@@ -585,12 +595,10 @@ Beat window                 4      8 x 1,024     Written by four banks and a res
                                                  cycle, each place by one bank. Eight beats
                                                  cover the read-back round trip at one beat
                                                  per cycle
-Output queue                4      4 x 1,221     Room for the beats of S1, both narrowing
+Output queue                4      4 x 1,100     Room for the beats of S1, both narrowing
                                                  stages and one leaving
 Final-beat events           1      4 x 1,047     One registered event per bank, loaded in
                                                  every cycle without an enable
-Probe responses             1      4 x 1,024     Registered responses for the flag units,
-                                                 zeroed between responses
 Early-event flags           1      512 x 5       One entry per slot, written by four banks
 ==========================  =====  ============  ============================================
 

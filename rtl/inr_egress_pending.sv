@@ -63,8 +63,8 @@ module inr_egress_pending
   // The RAM data are defined only in the cycle after a read, so the head
   // register takes them then and holds them. A fetch is started only when
   // the head register will be free by the time the word arrives. A fetch
-  // reads only words pushed at an earlier edge, because the queue is never
-  // full when it pushes, so it never reads the word being written.
+  // never reads the word being written, because the pointers meet only when
+  // the RAM is empty or full, and a push never meets a full queue.
   assign fetch = stored_r != '0 && !fetch_r && (!head_valid_r || i_pop);
 
   always_ff @(posedge i_clk) begin
