@@ -494,12 +494,11 @@ output queue sustains one slot beat per cycle.
 
 The output queue is a shift queue whose entry 0 drives the port. A pop moves
 every entry down by one, and each entry takes the entry above it, the new
-beat or its own value through a one-hot AND-OR. This costs one cell a bit
-where a ring would need an enable of two cells a bit in every entry and a
-four-way read select. TKEEP is queued as the index of the last byte of the
-beat and decoded at the port. The hold register of the packing and the
-packet's header and TUSER registers use the same AND-OR in place of an
-enable.
+beat or its own value through a one-hot AND-OR, as the beat window does. The
+queue therefore needs no enable and no read select, which a ring of four
+entries would. TKEEP is queued as the index of the last byte of the beat and
+decoded at the port. The hold register of the packing and the packet's
+header and TUSER registers use the same AND-OR in place of an enable.
 
 Send-done
 ---------

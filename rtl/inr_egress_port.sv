@@ -848,7 +848,7 @@ module inr_egress_port
 
   // Entry 0 is the head, and a pop moves every entry down by one. Each entry
   // takes the one above it, the new beat or its own value through a one-hot
-  // AND-OR, which costs less than the enable and read select of a ring.
+  // AND-OR, so the queue needs neither an enable nor a read select.
   out_beat_t [  OUT_DEPTH-1:0] out_entry_r;
   logic      [OUT_COUNT_W-1:0] out_count_r;
   logic                        out_push;
