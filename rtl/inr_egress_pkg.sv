@@ -41,13 +41,14 @@ package inr_egress_pkg;
     TOKEN_CTRL  = 2'd3
   } token_e;
 
-  // Output beat with the context whose send it ends, if any
+  // Output beat with the context whose send it ends, if any. TKEEP is kept
+  // as the index of its last byte.
   typedef struct packed {
     logic                     send_last;
     logic [CTX_SEL_W-1:0]     send_sel;
     logic [EGRESS_USER_W-1:0] tuser;
     logic                     tlast;
-    logic [AXIS_KEEP_W-1:0]   tkeep;
+    logic [KEEP_IDX_W-1:0]    last_byte;
     logic [AXIS_DATA_W-1:0]   tdata;
   } out_beat_t;
 
@@ -75,11 +76,6 @@ package inr_egress_pkg;
   // Bytes per payload element on the wire, as a power of two
   function automatic logic [2:0] size_log2(input send_req_t req);
     return is_upward(req.kind) ? 3'd2 : elem_bytes_log2(req.dtype);
-  endfunction
-
-  // Root multicasts whose header waits for the narrowing flags
-  function automatic logic narrow_root(input send_req_t req);
-    return req.kind == SEND_ROOT_MCAST && req.dtype inside {DT_BF16, DT_FP16, DT_E4M3, DT_E5M2};
   endfunction
 
   // Data packet header with the flags and CRC left at zero
@@ -135,7 +131,7 @@ package inr_egress_pkg;
   endfunction
 
   // ============================================================================
-  // Late flags
+  // Header flags
   // ============================================================================
 
   // The CRC is affine in its input, so the flags of a root multicast, known
