@@ -885,6 +885,200 @@ are listed in ``inr_macros.f``, which the file lists of simulation and lint
 include and the layout flow leaves out, because synthesis takes the macros
 as black boxes from their Liberty views.
 
+Test Plan
+=========
+
+Benches
+-------
+
+Every unit is checked by a cocotb bench of its own on Verilator, and the
+whole design by a top-level bench that compares every egress packet, fault
+record and counter with the reference model. The benches are listed in the
+following table.
+
+=========  ===================================  ===============================================
+Bench      Design under test                    Reference
+=========  ===================================  ===============================================
+alu        inr_alu, inr_alu_narrow              ALU model (softfloatpy, NumPy, ml-dtypes)
+bank       inr_bank with its ALU                Bank model (softfloatpy)
+ingress    inr_ingress                          Ingress model (ml-dtypes for widening)
+xbar       inr_xbar                             Beats sent, each expected once and in order
+                                                at its bank
+egress     inr_egress                           Egress model
+pipe       inr_ctx, inr_slot and inr_track      Event pipeline model
+retx       inr_retx                             Deadline model
+fault      inr_fault                            Fault unit model
+csr        inr_csr                              Register model
+top        inr_top                              Reference model of the node
+=========  ===================================  ===============================================
+
+The top-level bench binds a checker of the AXI4-Stream and AXI4-Lite
+handshake rules to every port. Every test runs with a fixed seed, which
+``make test SEED=n`` changes.
+
+Features and Tests
+------------------
+
+The features and the tests that check them are listed in the following
+table. Tests are named as bench::test.
+
+=================================  ==================================================================
+Feature                            Tests
+=================================  ==================================================================
+Reduction at the root and below    top::test_root_reduction, top::test_nonroot_reduction,
+                                   top::test_interleaved_groups, bank::test_merge_ops,
+                                   alu::test_fp_sum_directed, alu::test_random_full_rate
+Narrow types and narrowing flags   top::test_narrow_types, top::test_narrow_edges,
+                                   top::test_narrow_result_multicast, top::test_flags_*,
+                                   ingress::test_narrow_types, alu::test_narrow_directed,
+                                   alu::test_narrow_flags_directed, bank::test_narrow_flags_*,
+                                   egress::test_narrow_saturation
+Header and length checks           top::test_header_errors, top::test_length_errors_multibeat,
+                                   ingress::test_header_errors, ingress::test_crc_every_bit,
+                                   pipe::test_header_checks
+Truncation and excess bytes        top::test_truncated_and_overlength,
+                                   ingress::test_truncation_and_overlength
+Collisions on one word             top::test_same_beat_from_two_ingresses, bank::test_hazard_stress,
+                                   bank::test_lockstep_rate
+Window, states and duplicates      top::test_window_edges, top::test_sequence_wraparound,
+                                   top::test_duplicates, pipe::test_contribution_in_every_state,
+                                   pipe::test_other_packets_in_every_state
+Slots, quotas and the shared pool  top::test_no_free_slot, top::test_quota_limits,
+                                   pipe::test_quota_and_shared_pool, pipe::test_alloc_meets_release
+Group commands                     top::test_group_lifecycle, pipe::test_destroy_and_recreate,
+                                   csr::test_group_commands
+Parent control packets             top::test_parent_control, top::test_root_control,
+                                   top::test_parent_retx_every_state, top::test_nack_after_abort
+Retries and abort deadlines        top::test_retry_deadlines, top::test_retry_budget,
+                                   top::test_retry_while_freeing, retx::test_retry_and_abort
+Recovery from loss                 top::test_loss_recovery, top::test_resend_crosses_result,
+                                   top::test_duplicate_crosses_parent_result
+Replays and resends waiting        top::test_replay_burst_stalled, top::test_replay_waiting_limit,
+                                   top::test_resend_burst_stalled, egress::test_retry_queue_limit
+Memory errors                      top::test_ecc_single_bit, top::test_ecc_double_bit_open,
+                                   top::test_ecc_poisoned_retain, top::test_ecc_poison_burst,
+                                   bank::test_ecc_merge, bank::test_ecc_read_back
+Faults, counters and interrupt     top::test_faults_and_counters, fault::test_overflow,
+                                   fault::test_interrupt, csr::test_fault_head_and_pop
+Registers and timer rule           top::test_registers, top::test_retention_rule,
+                                   csr::test_reset_values, csr::test_retention_rule
+Egress back-pressure               top::test_egress_backpressure, egress::test_done_backpressure
+Reset                              top::test_reset_mid_traffic, top::test_access_after_reset,
+                                   and the reset test of every unit bench
+Throughput and latency             top::test_throughput, top::test_throughput_nonroot,
+                                   top::test_latency, xbar::test_throughput_lockstep
+Model counterexamples              top::test_model_cases
+RAM read rule                      bank::test_read_back_meets_merge_write,
+                                   bank::test_merge_meets_scrub_write, pipe::test_reads_that_meet_writes,
+                                   ingress::test_back_to_back, retx::test_arm_meets_visit,
+                                   egress::test_context_exhaustion
+=================================  ==================================================================
+
+Cover Points
+------------
+
+The top-level environment samples the cover points listed in the following
+table when ``INR_COVER_POINTS`` names an output file. Each test writes its
+own file, and ``make coverage`` merges those of the passing tests and names
+every bin that none of them hit. A bin counts as hit once, in any test.
+
+===============  =====  ===================================================================
+Point            Bins   Bins and where they are sampled
+===============  =====  ===================================================================
+opcode_state     60     Opcode by entry state (IDLE, COLLECT, UPWAIT, RETAIN, ABORTED,
+                        RELEASED) by direction, from the model's state of every packet that
+                        passes the header checks. Packets of a group in its closed period
+                        are left out
+nack_sent        3      NACK reasons of the engine's NACKs, as matched by the scoreboard
+nack_received    3      NACK reasons received from the parent
+fault_kind       14     Every fault kind, from FAULT_HEAD0 reads
+counter          25     Every counter read as nonzero
+type_operator    18     Group type by operator of every accepted contribution
+collision_age    13     Cycles between two children's beats of one word, 0 to 12, taken
+                        at the ingress handshakes
+retries_used     4      Retries that an ended operation used, 0 to 3, from the model
+window           9      Distances 0, 7, 8, 32,767, 32,768 and 65,535 from the base, a
+                        window across sequence 0, a base that passes 65,535 and a group
+                        created with a base other than 0
+send_kind        28     Upward partial, upward resend, root multicast, result multicast,
+                        replay, retransmit request and ABORT, each on each egress port
+backpressure     4      TREADY low while TVALID is high, on each egress port
+command          2      Create and destroy while packets are in flight or operations open
+memory_error     16     Single- and double-bit flips into the data and metadata codes of
+                        the accumulator words, in each bank
+reset            3      Reset with an ingress busy, an egress packet in progress and an
+                        operation open
+===============  =====  ===================================================================
+
+The collision age is measured at the ingress. Two beats keep that distance
+into the bank unless the crossbar holds one of them, so an age that the bank
+sees can differ from the sampled one by the crossbar wait.
+
+Formal Proofs
+-------------
+
+``make formal`` runs each proof of the following table under its own harness
+in ``dv/formal`` with SymbiYosys. The harnesses read the unit alone at a small
+size and state each property as an immediate assertion. The same properties
+are written as concurrent SVA in a checker module that the unit's bench binds
+into the unit, so they also run with ``make test``.
+
+===================  ================================================  ============  ==========
+Unit                 Properties                                        Sizes         Mode
+===================  ================================================  ============  ==========
+inr_fifo             Nothing lost, duplicated or reordered, count and  Depth 2 to 4  PDR
+                     handshake rules
+inr_csr              AXI4-Lite handshake and response rules            Full          PDR
+inr_fault_queue      Nothing lost or reordered between record and      Depth 2, 4    PDR
+                     read-out
+inr_xbar             Order and integrity from each ingress to each     Full          BMC, 8
+                     bank, bank selection, lanes 0 and 31, delivery                  (7 for
+                                                                                     delivery)
+===================  ================================================  ============  ==========
+
+The crossbar proofs are bounded. Eight steps are a reset and seven cycles of
+traffic, enough for a watched beat to reach its bank behind full ingress and
+bank queues, for every queue pointer to wrap and for every round-robin
+pointer to take each value. Neither PDR nor k-induction closed on the
+crossbar within ten minutes.
+
+Code Coverage
+-------------
+
+``make coverage`` builds every bench with Verilator line coverage, runs every
+test and merges the data of the passing tests by place in the source over
+all instances. A failing test is left out and named, because it shows that
+code ran but not that it worked. Verilator 5.052 types each point as a line
+point (procedural block entries, case items and some if arms) or a branch point (if and else arms,
+including the else of an if that has none, and both arms of each
+conditional operator). The target is 90% of line points and 90% of branch
+points over every file in ``rtl``, and ``make coverage`` fails below it, on a
+data line it cannot parse, or when a bench did not run.
+
+Code is excluded only when it is not built into the netlist or cannot be
+reached in the design. Each exclusion is listed with its reason in
+``dv/coverage/exclusions.txt``, and an entry that no longer matches a point
+fails the report. The exclusions are summarized in the following table.
+
+=========================================  ===============================================================
+Code                                       Reason
+=========================================  ===============================================================
+Macro models in ``rtl/macros``             Synthesis takes the macros as black boxes
+Blocks under ifndef SYNTHESIS              Assertion-only code
+tile_area, smallest_kind, row_mask,        Constant functions, evaluated only at elaboration
+secded_column, flag_bit_crc, crc_matrix
+beats_of in inr_pkg                        No module calls it
+Default arm of identity()                  Operator code 3 is refused before it reaches a bank
+Default arm of the egress context state    The state register holds only the five defined codes
+Default opcode arm of inr_track_decide     The ingress drops every opcode outside 1 to 5
+=========================================  ===============================================================
+
+Verilator 5.052 leaves a case item whose statement is a ``return`` at a count
+of zero even when it runs, which was checked on a small module. The items of
+``format_of`` in inr_alu_pkg and of ``elem_bytes_log2`` in inr_pkg
+therefore stay unhit although every type passes through them. They are kept
+in the figures.
+
 Budgets
 =======
 
