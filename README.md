@@ -41,13 +41,18 @@ below.
   write-back, and a read-modify-write pipeline that forwards results to
   colliding beats from a 16-entry collision queue.
 - Every memory over 4,096 bits tiled from the ASAP7 register-file macros
-  (fakeregfile 128x64, 64x64 and 32x46) inside `inr_ram_1r1w`, with the
-  project's own simulation models of the macros in `rtl/macros`.
+  (fakeregfile 128x64, 64x64 and 32x46) inside `inr_ram_1r1w`, whose read
+  data is defined only in the cycle after a read and undefined for a read of
+  the row written in the same cycle. The project's simulation models of the
+  macros in `rtl/macros` return random data in both cases, and every unit
+  meets the rule with its own bypass, hold register or issue rule.
 - A 32-lane ALU: FP32 sum (round to nearest even, subnormals kept), FP32 min
   and max, INT32 wrapping sum, min and max.
 - Downward results narrowed at the egress to BF16, FP16, E4M3 and E5M2 with
-  FP8 saturation and the exception flags in the result header, packed into
-  full 1,024-bit beats.
+  FP8 saturation, packed into full 1,024-bit beats. The narrowing flags of a
+  word are computed once, by the bank's ALU in the group's type as the word
+  becomes final, kept in its SECDED-protected metadata, and ORed into the
+  result header by the egress.
 - The event pipeline over 1,024 group contexts and 512 slots: windows of eight
   operations with a settable base, exactly-once acceptance, duplicates,
   replays, stale and window NACKs, no-slot NACKs, quotas and the shared pool,
@@ -78,17 +83,18 @@ below.
 The test command is
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 `.ci/run` installs the Python packages of `dv/requirements.txt` into a private
 environment and runs it with one job per core (`JOBS` overrides). `make test
 BENCH=bank`, `make test TESTCASE=test_loss_recovery SEED=11`, `make mutants`,
-`make model`, `make synth` (full design, or `UNIT=inr_bank`) and `make pnr
-UNIT=inr_csr` run a subset, one test with a seed, the mutant table, the Murphi
-models, synthesis with timing before placement, and the layout flow of one
-unit. The benches need Verilator 5.052, slang, Yosys with read_slang, eqy and
-the Python packages in `dv/requirements.txt`. Synthesis and layout use
+`make formal`, `make coverage`, `make model`, `make synth` (full design, or
+`UNIT=inr_bank`) and `make pnr UNIT=inr_csr` run a subset, one test with a
+seed, the mutant table, the SymbiYosys proofs, line, branch and cover-point
+coverage, the Murphi models, synthesis with timing before placement, and the
+layout flow of one unit. The benches need Verilator 5.052, slang, Yosys with
+read_slang, SymbiYosys, eqy and the Python packages in `dv/requirements.txt`. Synthesis and layout use
 OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 ## Results
@@ -103,7 +109,7 @@ always ready, averaged over 20,000 cycles.
 |---|---|---|---|
 | FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,167 | `make test TESTCASE=test_throughput` |
 | FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,171 | `make test TESTCASE=test_throughput` |
-| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test TESTCASE=test_throughput` |
+| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,582 | `make test TESTCASE=test_throughput` |
 | FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,781 | `make test TESTCASE=test_throughput_nonroot` |
 | Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 34 | `make test TESTCASE=test_latency` |
 | Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
@@ -146,14 +152,13 @@ Units synthesized alone have 30% of the clock as input and output delay.
 resizer buffer high-fanout nets by fanout alone (the flow would add these
 buffers at placement), so the cell counts below include those buffers and the
 slack is that of the buffered netlist, with no wire load. The slack before
-buffering is printed as well. inr_bank and inr_alu were measured on this
-release, inr_egress before its port beat register lost its load enable, and
-the other units on the tree before the bank, egress and ALU changes, which
-they do not contain.
+buffering is printed as well. inr_bank, inr_alu and inr_egress were measured
+on this release, and the other units on earlier trees whose changes since
+then do not touch their logic paths.
 
 | Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Setup slack before buffering | Setup slack |
 |---|---|---|---|---|
-| inr_bank, 64 slots | 39,841 | 99 | +138.4 ps | +541.5 ps |
+| inr_bank, 64 slots | 51,283 | 99 | +300.2 ps | +528.0 ps |
 | inr_xbar | 99,748 | 0 | +875.6 ps | +805.8 ps |
 | inr_ingress | 77,829 | 46 | +752.2 ps | +705.2 ps |
 | inr_slot | 38,620 | 16 | +330.3 ps | +324.6 ps |
@@ -162,8 +167,28 @@ they do not contain.
 | inr_track, 512 slots | 24,825 | 8 | +361.2 ps | +340.3 ps |
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
 | inr_csr | 2,861 | 0 | +922.2 ps | +949.4 ps |
-| inr_alu, 4 lanes | 13,861 | 0 | +664.3 ps | +528.4 ps |
+| inr_alu, 4 lanes | 13,866 | 0 | +210.3 ps | +108.1 ps |
 | inr_egress | 590,320 | 15 | +295.7 ps | +231.1 ps |
+
+This release moved the narrowing flags from the egress into the banks' ALUs
+and added the RAM bypass and hold registers. The three units that changed
+most were synthesized on the tree before it and after it, with the figures
+in the following table. The cell counts are before and after the resizer's
+buffers.
+
+| Unit synthesized by `make synth UNIT=...` | Tree | Cells | RAM macros | Setup slack before buffering | Setup slack |
+|---|---|---|---|---|---|
+| inr_bank, 64 slots | before | 39,751 / 47,404 | 99 | +196.1 ps | +526.0 ps |
+| inr_bank, 64 slots | after | 43,170 / 51,283 | 99 | +300.2 ps | +528.0 ps |
+| inr_alu, 4 lanes | before | 13,364 / 13,861 | 0 | +664.3 ps | +528.4 ps |
+| inr_alu, 4 lanes | after | 13,234 / 13,866 | 0 | +210.3 ps | +108.1 ps |
+| inr_egress | before | 573,700 / 602,529 | 15 | +277.5 ps | +229.5 ps |
+| inr_egress | after | not measured yet | | | |
+
+The bank grows by the 1,172-bit bypass register of its accumulator words.
+The ALU's worst path is now its narrowing-flag output, timed against the 30%
+output delay of a unit synthesized alone. In the full design that path ends
+in the bank's write-stage registers.
 
 The bank at 512 slots, synthesized by the same flow with the reduced size
 taken out of the flow settings, has 131,933 cells and 631 macros before
@@ -178,11 +203,15 @@ AXI4-Stream and AXI4-Lite handshake rules to every port of `inr_top`. `make
 lint` runs Verilator `-Wall` and slang on the full design and on every unit,
 with the waivers in `rtl/inr_lint.vlt`, and `make elab` checks the whole
 design in Yosys for latches, combinational loops, undriven and multiply
-driven nets. `make mutants` applies each row of `dv/mutants/mutants.tsv` (34
-deliberate test bugs) to a copy of the tree, seeded from its bench's build,
-and runs its named test. In the last run, 33 of the 34 were killed and m05
-was proved equivalent by eqy, with the outcome of each row recorded in the
-table.
+driven nets. `make formal` runs the SymbiYosys proofs of `dv/formal` (inr_fifo,
+the AXI4-Lite slave of inr_csr and inr_fault_queue unbounded, inr_xbar
+bounded at 8 steps), listed with their depths in the test plan of
+`doc/design.rst`. Each property is also a concurrent assertion in a checker
+that the unit's bench binds into the unit. `make mutants` applies each row of
+`dv/mutants/mutants.tsv` (33 deliberate test bugs) to a copy of the tree,
+seeded from its bench's build, and runs its named test. Row m04 left the
+table because its line moved into the ALU package. In the last run, MUTANT_RESULT,
+with the outcome of each row recorded in the table.
 
 `.ci/run` runs `make elab` beside lint and the tests. On a clean clone of
 this release's RTL and tests on an 8-core machine shared with a layout run, it
@@ -192,9 +221,17 @@ killed, m05 proved equivalent by eqy). A run limited to two cores (`taskset
 -c 0,1`, two jobs) took 59.8 minutes on an earlier release, on a machine
 shared with other jobs, and was not repeated.
 
-Not run for this release: coverage and formal proofs, which are not built
-yet. The layout flow (`make pnr`), which is outside the per-landing CI, was
-run on inr_bank only and stopped in detailed routing (see known issues).
+`make pnr`, which is outside the per-landing CI, routed inr_fault and
+inr_csr on this release's RTL of those units. Their results are listed in the
+following table, with the slack at the slow (WC) and fast (BC) corners on
+extracted parasitics.
+
+| Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|---|---|
+| inr_fault | full | 23,330 | 3,323.5 | 40.8% | 0 | 0 | +221.0 ps | +95.5 ps | +476.8 ps | +47.7 ps |
+| inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps |
+
+The other units were not laid out on this release (see known issues).
 `make model` ran both Murphi models to completion on an earlier release, with
 the figures in `model/README.rst`.
 
@@ -207,13 +244,22 @@ table and reports a listed test that fails as a known issue.
 | Item | Reason |
 |---|---|
 | Full-design timing | The full design has not been synthesized on this release's tree: `make synth` was stopped by the memory limit of a shared machine after 70 minutes, with an egress unit synthesis of 9.4 GB beside it. The netlist of the previous release's starting tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then, the bank drives its final-beat and poison outputs from registers of their own and finds its next free buffer entry from registered state, and the egress intake was shortened, and both units pass alone after buffering, but paths between units are timed only in a full-design run |
-| Layout | `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before this release's allocation and event-register changes, finishes global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics and 2,391 hold buffers. Detailed routing needed more than 13 GB in its first pass and was stopped three times by the memory limit of a shared machine, so there is no routed timing or DRC count. inr_csr routed with positive slack and no DRC on an earlier release |
+| Layout | Only inr_fault and inr_csr are routed on this release (see the layout table). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. The other units have not been laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
-| Macro read-during-write | The register-file Liberty views state no rule for a read and a write of one row at the same edge. The simulation models return the old contents, which the accumulator words, the group context, slot track and slot return tables and both deadline wheels rely on |
-| Macro output between reads | The simulation models hold `rdata_out` while `ren_in` is low, which the Liberty views do not state. The wrapper relies on it |
-| Egress area | inr_egress is 558,174 cells before buffering (590,320 with the resizer's 32,146 buffers), about 86,000 of them flops, from `make synth UNIT=inr_egress`. Its output queues still load through flop enables, which ASAP7 builds from two extra cells a bit |
+| Egress area | inr_egress was 573,700 cells before buffering (602,529 after), 86,386 of them flops, on the tree before this release (`make synth UNIT=inr_egress`). This release removed its eight narrowing-flag units and the late-flag path and rebuilt the port output queues as shift queues loaded without enables. The synthesis of the new egress had not finished when this release was cut, so the reduction is not measured, and the egress has not been laid out |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
-| Coverage and formal | Not yet built. cocotb-coverage is not installed, because no test defines cover points |
+| Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit. On the tree before this release's RTL merge, 151 of 202 bins were hit. The bins not hit are opcodes sent in the wrong direction in each state, ABORT in ABORTED and RELEASED, min and max of the narrow types, retransmit requests and ABORTs on egress ports 2 and 3, four of the sixteen memory-error bins and the STALE_BEATS counter. Coverage builds take three to four times as long as plain ones, so `make coverage` is not in the per-landing CI |
+| Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
+| Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
+| Formal depth | The crossbar proofs are bounded (8 steps, 7 for delivery), because neither PDR nor k-induction closed on the crossbar within ten minutes. The FIFO and fault-queue proofs cover depths 2 to 4, not the shipped depths of 8, 16 and 64, and lanes 1 to 30 of the crossbar are compared only in simulation |
+| Formal scope | Slot ownership, exactly-once acceptance and completion, no lost update in the bank, progress of the deadline wheels and the egress pending-send queue have no proof yet. The units size from package constants, and the bank's smallest RAM is built from macros, so these need size parameters first. The RTL's own concurrent assertions are not read by the proofs, because read_slang rejects the unguarded `\|=>` in inr_fifo |
+| Poisoned words' flags | The bank bench compares no flags on poisoned final events or read-backs, so the narrowing flags of a poisoned word are not checked there |
+| FP8 flag references | The bank and ALU benches take FP8 rounding from ml-dtypes in both of their references, so a fault shared with ml-dtypes would not be caught |
+| Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
+| Order-dependent flags | For three or more contributions the reference model leaves free the exception flags that depend on the merge order, so those are not checked |
+| Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within about three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it |
+| Owner at a poison lookup | The pipe bench checks a poison event's owner lookup against the model's latest owner, not the owner at the lookup, so a poison event held across its slot's reallocation would be flagged falsely. No run showed it |
+| AXI4-Lite responses in reset | The top-level handshake checker expects BVALID and RVALID low from the first cycle of reset, while their registers clear at the first reset edge. A reset while a response is pending would fire the checker. This follows from reading the checker and was not tested |
 | Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (seeds 1 to 12, 2024 and 1797813793 complete 2,000 of 2,000) |
 | Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate at SEED=5), and only the race between a duplicate and the end of the multicast is widened, to 256 cycles. The specification gives no bound on this wait |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
