@@ -15,7 +15,10 @@ findings 17 to 20 from the Murphi model of the retransmission protocol.
 Findings 21 to 27 came from the pipeline model, from the top-level tests of
 retransmission, formats and faults, and from reading the changes of this
 release against the specification. Findings 28 and 29 came from the
-loss-recovery test, the second at a seed other than the bench's own. Each
+loss-recovery test, the second at a seed other than the bench's own.
+Findings 30 to 33 came from running every bench on macro models that return
+unknown data where the macros' views state no value, from a probe of the
+bank and from a review of the egress's area. Each
 finding was shown with a failing case. The fix is part of
 the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
@@ -268,3 +271,40 @@ bench and test, or the run, that covers the finding, in the form
      - Resend contexts take no final-beat events and read every beat back.
        A resend that reads back a stored beat ends with the discard flag.
      - ``egress::test_resend_stored``, ``top::test_resend_waits_for_result``
+   * - 30
+     - The owner table's read data is used in cycles after its read, which
+       the register-file macros do not promise. With a model that gives
+       unknown data between reads, truncation and poison events are matched
+       against a random owner.
+     - High
+     - The owner lookup keeps its result in a hold register, and an
+       allocation of the looked-up slot in the lookup cycle is bypassed.
+     - ``pipe::test_alloc_near_empty``, ``pipe::test_reads_that_meet_writes``
+   * - 31
+     - A read-back issues while a merge writes the same word, or a merge
+       reads a word that a read-back is repairing. The macro returns
+       undefined data, which decodes as wrong data or as an uncorrectable
+       error, so partials leave with the discard flag.
+     - High
+     - The bank holds the written word for one cycle and replaces the read
+       data with it when the addresses matched.
+     - ``bank::test_read_back_meets_merge_write``,
+       ``bank::test_merge_meets_scrub_write``, ``top::test_loss_recovery``
+   * - 32
+     - A merge issued one to nine cycles behind a read-back that repairs the
+       same word finds the same error, so the error is counted twice and the
+       slot gets a second poison report.
+     - Medium
+     - The read-back is put in shadow and leaves the count and the repair to
+       the merge.
+     - ``bank::test_merge_behind_scrub``
+   * - 33
+     - Eight egress flag units narrow final-beat and read-back data again
+       only for their flags, and a context waits while its flags are in
+       flight. The narrowing logic is built three times.
+     - Low
+     - A word's narrowing flags are computed once by the bank's ALU as the
+       word becomes final and stored in its metadata. The egress only ORs
+       them into the send context.
+     - ``top::test_flags_bound_at_completion``,
+       ``top::test_flags_bound_during_merge``, ``bank::test_narrow_flags_random``
