@@ -210,14 +210,17 @@ bounded at 8 steps), listed with their depths in the test plan of
 that the unit's bench binds into the unit. `make mutants` applies each row of
 `dv/mutants/mutants.tsv` (33 deliberate test bugs) to a copy of the tree,
 seeded from its bench's build, and runs its named test. Row m04 left the
-table because its line moved into the ALU package. In the last run, MUTANT_RESULT,
-with the outcome of each row recorded in the table.
+table because its line moved into the ALU package. In the last run, 32 of the 33
+were killed and m05 was proved equivalent by eqy, with the outcome of each
+row recorded in the table.
 
-`.ci/run` runs `make elab` beside lint and the tests. On a clean clone of
-this release's RTL and tests on an 8-core machine shared with a layout run, it
-took 993 s: `make lint` 64 s, `make elab` 222 s (in parallel), `make test`
-644 s (197 tests passed, none failed) and `make mutants` 276 s (33 of 34
-killed, m05 proved equivalent by eqy). A run limited to two cores (`taskset
+`.ci/run` runs `make elab` beside lint and the tests, then `make formal` and
+`make mutants`. On a clean clone of this release's RTL and tests, with an
+empty HOME, on an 8-core machine shared with a coverage run, a unit synthesis
+and a layout, it took 1,387 s: `make lint` 54 s, `make elab` 231 s (in
+parallel), `make test` 933 s (214 tests passed, none failed), `make formal`
+59 s (10 proofs passed) and `make mutants` 310 s (32 of 33 killed, m05 proved
+equivalent by eqy). A run limited to two cores (`taskset
 -c 0,1`, two jobs) took 59.8 minutes on an earlier release, on a machine
 shared with other jobs, and was not repeated.
 
