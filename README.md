@@ -224,6 +224,30 @@ equivalent by eqy). A run limited to two cores (`taskset
 -c 0,1`, two jobs) took 59.8 minutes on an earlier release, on a machine
 shared with other jobs, and was not repeated.
 
+`make coverage` builds every bench with Verilator line coverage, runs every
+test and merges the data of the passing tests. On this release's RTL it ran
+214 tests (all passed) in 1,898 s on three jobs of a shared machine, and gave
+the figures by unit in the following table. Line and branch points are
+defined, and the exclusions listed with their reasons, in the test plan of
+`doc/design.rst` and in `dv/coverage/exclusions.txt`. The test plan's cover
+points are not all hit (see known issues), so the target as a whole fails.
+
+| Unit in `make coverage` | Line points hit | Branch points hit |
+|---|---|---|
+| inr_alu | 60 of 64 (93.8%) | 46 of 46 (100.0%) |
+| inr_bank | 96 of 96 (100.0%) | 99 of 100 (99.0%) |
+| inr_ingress | 87 of 87 (100.0%) | 136 of 138 (98.6%) |
+| inr_xbar | 7 of 7 (100.0%) | 6 of 6 (100.0%) |
+| inr_egress | 142 of 142 (100.0%) | 230 of 230 (100.0%) |
+| inr_ctx | 32 of 32 (100.0%) | 36 of 36 (100.0%) |
+| inr_slot | 48 of 48 (100.0%) | 82 of 82 (100.0%) |
+| inr_track | 106 of 107 (99.1%) | 154 of 158 (97.5%) |
+| inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
+| inr_fault | 19 of 19 (100.0%) | 28 of 28 (100.0%) |
+| inr_csr | 55 of 55 (100.0%) | 58 of 58 (100.0%) |
+| shared (inr_fifo, inr_ram_1r1w, SECDED) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
+| whole design | 699 of 707 (98.9%) | 931 of 938 (99.3%) |
+
 `make pnr`, which is outside the per-landing CI, routed inr_fault and
 inr_csr on this release's RTL of those units. Their results are listed in the
 following table, with the slack at the slow (WC) and fast (BC) corners on
@@ -251,7 +275,7 @@ table and reports a listed test that fails as a known issue.
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress was 573,700 cells before buffering (602,529 after), 86,386 of them flops, on the tree before this release (`make synth UNIT=inr_egress`). This release removed its eight narrowing-flag units and the late-flag path and rebuilt the port output queues as shift queues loaded without enables. The synthesis of the new egress had not finished when this release was cut, so the reduction is not measured, and the egress has not been laid out |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
-| Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit. On the tree before this release's RTL merge, 151 of 202 bins were hit. The bins not hit are opcodes sent in the wrong direction in each state, ABORT in ABORTED and RELEASED, min and max of the narrow types, retransmit requests and ABORTs on egress ports 2 and 3, four of the sixteen memory-error bins and the STALE_BEATS counter. Coverage builds take three to four times as long as plain ones, so `make coverage` is not in the per-landing CI |
+| Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit. On this release 163 of 202 bins are hit. The bins not hit are opcodes sent in the wrong direction in most states (33 bins), ABORT in ABORTED and RELEASED, ABORTs on egress ports 2 and 3, the metadata errors of banks 0 and 3 (three bins) and the STALE_BEATS counter. Coverage builds take three to four times as long as plain ones, so `make coverage` is not in the per-landing CI |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
 | Formal depth | The crossbar proofs are bounded (8 steps, 7 for delivery), because neither PDR nor k-induction closed on the crossbar within ten minutes. The FIFO and fault-queue proofs cover depths 2 to 4, not the shipped depths of 8, 16 and 64, and lanes 1 to 30 of the crossbar are compared only in simulation |
