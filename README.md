@@ -245,7 +245,7 @@ points are not all hit (see known issues), so the target as a whole fails.
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
 | inr_fault | 19 of 19 (100.0%) | 28 of 28 (100.0%) |
 | inr_csr | 55 of 55 (100.0%) | 58 of 58 (100.0%) |
-| shared (inr_fifo, inr_ram_1r1w, SECDED) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
+| shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
 | whole design | 699 of 707 (98.9%) | 931 of 938 (99.3%) |
 
 `make pnr`, which is outside the per-landing CI, routed inr_fault and
