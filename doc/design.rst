@@ -727,6 +727,28 @@ Final-beat events           1      4 x 1,047     One registered event per bank, 
 Early-event flags           1      512 x 5       One entry per slot, written by four banks
 ==========================  =====  ============  ============================================
 
+Cells
+-----
+
+The cells of the egress, as synthesized by make synth UNIT=inr_egress with
+the ports and queues kept as modules, are listed in the following table. The
+counts are before the resizer's buffers.
+
+==========================  =======  =======
+Submodule                   Cells    Flops
+==========================  =======  =======
+Ports (four)                420,085  68,148
+Contexts, intake, CRC       37,148   7,177
+Control queue               11,721   2,157
+Send-done queue             4,950    781
+Pending sends (with RAM)    1,694    175
+Total                       475,598  78,438
+==========================  =======  =======
+
+Each port has about 17,000 flops, most of them in its beat window of eight
+1,024-bit beats and its four-entry output queue. The tree before the flag
+move synthesized flat to 573,700 cells with 86,386 flops.
+
 Timers
 ======
 

@@ -168,7 +168,7 @@ then do not touch their logic paths.
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
 | inr_csr | 2,861 | 0 | +922.2 ps | +949.4 ps |
 | inr_alu, 4 lanes | 13,866 | 0 | +210.3 ps | +108.1 ps |
-| inr_egress | 590,320 | 15 | +295.7 ps | +231.1 ps |
+| inr_egress | 503,120 | 15 | +303.1 ps | +308.1 ps |
 
 This release moved the narrowing flags from the egress into the banks' ALUs
 and added the RAM bypass and hold registers. The three units that changed
@@ -183,9 +183,13 @@ buffers.
 | inr_alu, 4 lanes | before | 13,364 / 13,861 | 0 | +664.3 ps | +528.4 ps |
 | inr_alu, 4 lanes | after | 13,234 / 13,866 | 0 | +210.3 ps | +108.1 ps |
 | inr_egress | before | 573,700 / 602,529 | 15 | +277.5 ps | +229.5 ps |
-| inr_egress | after | not measured yet | | | |
+| inr_egress | after | 475,598 / 503,120 | 15 | +303.1 ps | +308.1 ps |
 
 The bank grows by the 1,172-bit bypass register of its accumulator words.
+The egress loses 98,102 cells and 7,948 flops before buffering. Its new
+figures were taken with its ports and queues kept as modules, for the table
+of its cells by submodule in `doc/design.rst`, while the tree before it was
+synthesized flat.
 The ALU's worst path is now its narrowing-flag output, timed against the 30%
 output delay of a unit synthesized alone. In the full design that path ends
 in the bank's write-stage registers.
@@ -273,7 +277,7 @@ table and reports a listed test that fails as a known issue.
 | Full-design timing | The full design has not been synthesized on this release's tree: `make synth` was stopped by the memory limit of a shared machine after 70 minutes, with an egress unit synthesis of 9.4 GB beside it. The netlist of the previous release's starting tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then, the bank drives its final-beat and poison outputs from registers of their own and finds its next free buffer entry from registered state, and the egress intake was shortened, and both units pass alone after buffering, but paths between units are timed only in a full-design run |
 | Layout | Only inr_fault and inr_csr are routed on this release (see the layout table). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. The other units have not been laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
-| Egress area | inr_egress was 573,700 cells before buffering (602,529 after), 86,386 of them flops, on the tree before this release (`make synth UNIT=inr_egress`). This release removed its eight narrowing-flag units and the late-flag path and rebuilt the port output queues as shift queues loaded without enables. The synthesis of the new egress had not finished when this release was cut, so the reduction is not measured, and the egress has not been laid out |
+| Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
 | Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit. On this release 163 of 202 bins are hit. The bins not hit are opcodes sent in the wrong direction in most states (33 bins), ABORT in ABORTED and RELEASED, ABORTs on egress ports 2 and 3, the metadata errors of banks 0 and 3 (three bins) and the STALE_BEATS counter. Coverage builds take three to four times as long as plain ones, so `make coverage` is not in the per-landing CI |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
