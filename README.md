@@ -153,8 +153,9 @@ resizer buffer high-fanout nets by fanout alone (the flow would add these
 buffers at placement), so the cell counts below include those buffers and the
 slack is that of the buffered netlist, with no wire load. The slack before
 buffering is printed as well. inr_bank, inr_alu and inr_egress were measured
-on this release, and the other units on earlier trees whose changes since
-then do not touch their logic paths.
+on this release and the other units on earlier trees. Of those, inr_slot
+gained the owner table's hold and bypass registers on this release and was
+not synthesized again.
 
 | Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Setup slack before buffering | Setup slack |
 |---|---|---|---|---|
@@ -189,8 +190,7 @@ The bank grows by the 1,172-bit bypass register of its accumulator words.
 The egress loses 98,102 cells and 7,948 flops before buffering. Its new
 figures were taken with its ports and queues kept as modules, for the table
 of its cells by submodule in `doc/design.rst`, while the tree before it was
-synthesized flat.
-The ALU's worst path is now its narrowing-flag output, timed against the 30%
+synthesized flat. The ALU's worst path is now its narrowing-flag output, timed against the 30%
 output delay of a unit synthesized alone. In the full design that path ends
 in the bank's write-stage registers.
 
