@@ -127,9 +127,8 @@ corner with a 1,739 ps clock, data pins only and no wire load, its worst
 setup slack is -6,261.9 ps before buffering and +203.0 ps after it, and its
 worst hold slack +73.8 ps, so that netlist meets 575 MHz at this stage. The
 worst path runs from a bank's ALU input register into an ALU lane's first
-result register, 34 levels. A synthesis of this release's tree was stopped by the
-machine's memory limit after 70 minutes, so this release has no full-design
-figure of its own (see known issues). The cells of each unit in the buffered
+result register, 34 levels. Neither this release's tree nor the one before it has been
+synthesized whole (see known issues). The cells of each unit in the buffered
 netlist are listed in the following table.
 
 | Unit in `make synth` | Instances | Cells | RAM macros |
@@ -274,7 +273,7 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Full-design timing | The full design has not been synthesized on this release's tree: `make synth` was stopped by the memory limit of a shared machine after 70 minutes, with an egress unit synthesis of 9.4 GB beside it. The netlist of the previous release's starting tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then, the bank drives its final-beat and poison outputs from registers of their own and finds its next free buffer entry from registered state, and the egress intake was shortened, and both units pass alone after buffering, but paths between units are timed only in a full-design run |
+| Full-design timing | The full design has not been synthesized on this release's tree or the one before it. The previous release's attempt was stopped by the memory limit of a shared machine after 70 minutes, and on this release the machine was shared with unit syntheses and layouts throughout. The netlist of an older tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then the bank, the egress and the ALU have changed, and each passes alone after buffering, but paths between units, such as the ALU's narrowing-flag output into the bank, are timed only in a full-design run |
 | Layout | Only inr_fault and inr_csr are routed on this release (see the layout table). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` on this release, at the shared 40% utilization, stopped in global routing with congestion (GRT-0116) around its 32 macros. The other units have not been laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
