@@ -256,7 +256,6 @@ module inr_slot_owner
   owner_t owner_rdata;
   logic   owner_fresh_r;
   logic   owner_bypass_r;
-  owner_t owner_bypass_data_r;
   owner_t owner_hold_r;
   logic   owner_held;
   owner_t owner;
@@ -285,7 +284,9 @@ module inr_slot_owner
   // An allocation of the slot in the lookup cycle gives its new owner, because
   // the RAM read of that row is undefined. A lookup that waits for the output
   // keeps its owner in owner_hold_r, because the RAM output is defined only in
-  // the cycle after the read.
+  // the cycle after the read. The one register serves both: a lookup cycle
+  // loads it with the owner being written, and every other cycle with the
+  // owner on the output.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owner_fresh_r  <= 1'b0;
@@ -294,17 +295,11 @@ module inr_slot_owner
       owner_fresh_r  <= issue;
       owner_bypass_r <= issue && owner_write && owner_write_slot == picked.slot;
     end
-    owner_bypass_data_r <= owner_write_data;
-    owner_hold_r        <= owner;
+    owner_hold_r <= issue ? owner_write_data : owner;
   end
 
   assign owner_held = !owner_fresh_r;
-
-  always_comb begin
-    if (owner_held) owner = owner_hold_r;
-    else if (owner_bypass_r) owner = owner_bypass_data_r;
-    else owner = owner_rdata;
-  end
+  assign owner      = owner_held || owner_bypass_r ? owner_hold_r : owner_rdata;
 
   // ============================================================================
   // Output
