@@ -90,3 +90,11 @@ export MAX_ROUTING_LAYER = M9
 # for the extracted parasitics
 export HOLD_SLACK_MARGIN = 5
 endif
+
+ifeq ($(DESIGN_NAME),inr_ctx)
+# At 40% global routing overflowed around the 32 macros, which take most of
+# the core, so the context table gets the bank's channels and layers
+export CORE_UTILIZATION  = 25
+export MACRO_PLACE_HALO  = 6 4
+export MAX_ROUTING_LAYER = M9
+endif
