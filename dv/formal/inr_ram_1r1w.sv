@@ -22,9 +22,8 @@ module inr_ram_1r1w #(
   logic [WIDTH-1:0] mem_r     [DEPTH];
   logic [WIDTH-1:0] word_r;
   logic             defined_r;
-  logic [WIDTH-1:0] free_data;
+  (* anyseq *) logic [WIDTH-1:0] free_data;
 
-  assign free_data = $anyseq;
 
   always_ff @(posedge i_clk) begin
     defined_r <= i_rd_en && !(i_wr_en && i_wr_addr == i_rd_addr);
