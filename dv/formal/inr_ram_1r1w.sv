@@ -24,7 +24,6 @@ module inr_ram_1r1w #(
   logic             defined_r;
   (* anyseq *) logic [WIDTH-1:0] free_data;
 
-
   always_ff @(posedge i_clk) begin
     defined_r <= i_rd_en && !(i_wr_en && i_wr_addr == i_rd_addr);
     word_r    <= mem_r[i_rd_addr];
