@@ -142,7 +142,7 @@ formal-%:
 # Synthesis and layout with the OpenROAD flow (outside CI)
 # ------------------------------------------------------------------------------
 
-.PHONY: synth pnr
+.PHONY: synth pnr layout-table
 
 UNIT ?= inr_top
 
@@ -151,6 +151,10 @@ synth:
 
 pnr:
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) layout
+
+# README layout rows of the units named in UNITS, from their reports
+layout-table:
+	$(PYTHON) syn/layout_table.py --build $(BUILD) --readme README.md $(UNITS)
 
 # ------------------------------------------------------------------------------
 # Murphi models (outside CI)

@@ -132,6 +132,32 @@ if { !$routed } {
 }
 
 # ==============================================================================
+# Cells and area
+# ==============================================================================
+
+# Fillers and tap cells are left out, and utilization is the cells' area over
+# the core's
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cell_count 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master getType] in {CORE_WELLTAP ENDCAP_PRE ENDCAP_POST} } {
+    continue
+  }
+  incr cell_count
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts [format "cells %d  area %.1f um2  utilization %.1f %%" $cell_count $cell_area \
+  [expr {100.0 * $cell_area / $core_area}]]
+if { [info exists ::env(VERILOG_TOP_PARAMS)] } {
+  puts "parameters $::env(VERILOG_TOP_PARAMS)"
+}
+
+# ==============================================================================
 # Open nets
 # ==============================================================================
 

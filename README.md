@@ -256,10 +256,10 @@ inr_csr on this release's RTL of those units. Their results are listed in the
 following table, with the slack at the slow (WC) and fast (BC) corners on
 extracted parasitics.
 
-| Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|---|---|---|
-| inr_fault | full | 23,330 | 3,323.5 | 40.8% | 0 | 0 | +221.0 ps | +95.5 ps | +476.8 ps | +47.7 ps |
-| inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps |
+| Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| inr_fault | full | 23,330 | 3,323.5 | 40.8% | 0 | 0 | +221.0 ps | +95.5 ps | +476.8 ps | +47.7 ps | pass |
+| inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps | pass |
 
 The other units were not laid out on this release (see known issues).
 `make model` ran both Murphi models to completion on an earlier release, with
