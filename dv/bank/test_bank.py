@@ -400,6 +400,24 @@ def words_of(slot):
     return bank_beats(BANK_ID, slot)
 
 
+def send_sums(env, rng, slot, beats, merges, children):
+    for beat in beats:
+        for _ in range(merges):
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+
+
+def inject_errors(env, slot, cases):
+    for beat, (kind, bits) in cases.items():
+        env.flip(slot, beat, *bits)
+        env.model.inject(slot, beat, kind)
+
+
+async def read_back_all(env, slot, beats):
+    for beat in beats:
+        env.read(slot, beat)
+    await env.drain()
+
+
 # ==============================================================================
 # Tests
 # ==============================================================================
@@ -645,9 +663,7 @@ async def test_sticky_state(dut):
     env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2, strb=0))
     env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2, gap=12))
     await env.drain()
-    for beat in beats:
-        env.read(slot, beat)
-    await env.drain()
+    await read_back_all(env, slot, beats)
     env.finish()
     for index in range(3):
         assert env.final_data.get((slot, beats[index])) is not None
@@ -698,9 +714,7 @@ async def test_ecc_merge(dut):
     beats = words_of(slot)
     children = 4
 
-    for beat in beats:
-        for _ in range(2):
-            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    send_sums(env, rng, slot, beats, 2, children)
     await env.drain()
 
     pair = rng.randrange(16)
@@ -713,20 +727,14 @@ async def test_ecc_merge(dut):
         beats[5]: ("meta_double", [META_LSB + 1, META_CHECK_LSB + 2]),
         beats[6]: ("double", [7 * PAIR_BITS + 70, 7 * PAIR_BITS + 12]),
     }
-    for beat, (kind, bits) in cases.items():
-        env.flip(slot, beat, *bits)
-        env.model.inject(slot, beat, kind)
+    inject_errors(env, slot, cases)
 
     # The first merge finds the error; the next two complete the word
-    for beat in beats:
-        for _ in range(children - 2):
-            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    send_sums(env, rng, slot, beats, children - 2, children)
     await env.drain()
 
     # Merges rewrote the words, so reading them finds nothing more
-    for beat in beats:
-        env.read(slot, beat)
-    await env.drain()
+    await read_back_all(env, slot, beats)
     env.finish()
     assert env.counts["corrected"] == 4 and env.counts["uncorrectable"] == 3
 
@@ -740,9 +748,7 @@ async def test_ecc_read_back(dut):
     slot = 310
     beats = words_of(slot)
 
-    for beat in beats:
-        for _ in range(3):
-            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), 3))
+    send_sums(env, rng, slot, beats, 3, 3)
     await env.drain()
     clean = {beat: env.ram_word(slot, beat) for beat in beats}
 
@@ -812,9 +818,7 @@ async def test_ecc_merge_count(dut):
     assert data_bit(2 * 9 + 1, 0) == 9 * PAIR_BITS + 32
     assert check_bit(3, 0) == 3 * PAIR_BITS + PAIR_DATA_BITS
 
-    for beat in beats:
-        for _ in range(2):
-            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    send_sums(env, rng, slot, beats, 2, children)
     await env.drain()
 
     count_bits = rng.sample(range(7), 4)
@@ -829,18 +833,12 @@ async def test_ecc_merge_count(dut):
         beats[6]: ("single", [data_bit(rng.randrange(LANES), rng.randrange(32))]),
         beats[7]: ("single", [check_bit(rng.randrange(16), rng.randrange(8))]),
     }
-    for beat, (kind, bits) in cases.items():
-        env.flip(slot, beat, *bits)
-        env.model.inject(slot, beat, kind)
+    inject_errors(env, slot, cases)
 
-    for beat in beats:
-        for _ in range(children - 2):
-            env.send(make_beat(slot, 0, beat, OP_SUM, 0, exact_lanes(rng), children))
+    send_sums(env, rng, slot, beats, children - 2, children)
     await env.drain()
 
-    for beat in beats:
-        env.read(slot, beat)
-    await env.drain()
+    await read_back_all(env, slot, beats)
     env.finish()
     assert env.counts["corrected"] == 6 and env.counts["uncorrectable"] == 2
 
