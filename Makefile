@@ -156,6 +156,8 @@ pnr:
 layout-table:
 	$(PYTHON) syn/layout_table.py --build $(BUILD) --readme README.md $(UNITS)
 
+include syn/netlist.mk
+
 # ------------------------------------------------------------------------------
 # Murphi models (outside CI)
 # ------------------------------------------------------------------------------
