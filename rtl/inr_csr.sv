@@ -250,8 +250,11 @@ module inr_csr
 
   assign write_refused = !write_known || (aw_addr_r == ADDR_GRP_CMD && busy_r) || time_refused;
 
+  // The responses are reset with their valids, so that BRESP and RRESP are
+  // known from reset on, as every other control output is
   always_ff @(posedge i_clk) begin
-    if (write_exec) b_resp_r <= write_refused ? RESP_SLVERR : RESP_OKAY;
+    if (!i_rst_n) b_resp_r <= RESP_OKAY;
+    else if (write_exec) b_resp_r <= write_refused ? RESP_SLVERR : RESP_OKAY;
   end
 
   // Configuration and staging
@@ -452,10 +455,12 @@ module inr_csr
       read_counter_r <= is_counter(ar_addr_r[ADDR_W-1:2]);
       read_resp_r    <= read_known ? RESP_OKAY : RESP_SLVERR;
     end
-    if (read_wait_r) begin
-      r_data_r <= read_counter_r ? i_counter_value : read_data_r;
-      r_resp_r <= read_resp_r;
-    end
+    if (read_wait_r) r_data_r <= read_counter_r ? i_counter_value : read_data_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) r_resp_r <= RESP_OKAY;
+    else if (read_wait_r) r_resp_r <= read_resp_r;
   end
 
   assign o_rvalid = r_valid_r;
