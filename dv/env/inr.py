@@ -334,6 +334,7 @@ class Inr:
 
     def _on_end(self, transfer, cycle):
         self.cover.ingress_end(transfer)
+        self.model.payload_arrived(transfer.outcome, transfer.accept_cycles)
         transfer.finished.set()
 
     def queue(self, ingress: int, frame: Frame, hold: bool = False) -> Transfer:
@@ -368,6 +369,22 @@ class Inr:
         prefix = f"{name}: " if name else ""
         assert spacing == planned, f"{prefix}first beats accepted at {spacing}, planned {planned}"
         return [transfer for _, transfer in transfers]
+
+    async def stall_after(self, ingress: int, transfer, beats: int):
+        """Hold the ingress idle once the transfer has had the given number of beats
+        accepted, and return then. set_gaps or resume opens it again."""
+        source = self.sources[ingress]
+
+        def check(cycle):
+            if transfer.next_beat >= beats:
+                source.gaps.on_probability = 0.0
+                self.cycle_hooks.remove(check)
+        self.cycle_hooks.append(check)
+        while check in self.cycle_hooks:
+            await self.edge
+
+    def resume(self, ingress: int):
+        self.sources[ingress].gaps.on_probability = 1.0
 
     async def wait_transfer(self, transfer, timeout: int = 20_000):
         try:
@@ -573,17 +590,23 @@ class Inr:
         self.fault_log = []
         self.model.faults = []
 
-    async def counter_problems(self) -> list:
-        seen = await self.read_counters()
+    def counter_mismatches(self, seen: list) -> list:
+        """Counter values that the model does not allow."""
         problems = []
         for index in range(COUNTERS):
             if index in self.loose_counters:
                 continue
             expected = int(self.model.counters[index])
             margin = int(self.model.counter_margin[index])
-            if abs(seen[index] - expected) > margin:
-                within = f" within {margin}" if margin else ""
-                problems.append(f"counter {Counter(index).name} is {seen[index]}, expected {expected}{within}")
+            low = expected - margin
+            high = expected + margin + int(self.model.counter_extra[index])
+            if not low <= seen[index] <= high:
+                allowed = f"{low} to {high}" if high > low else f"{expected}"
+                problems.append(f"counter {Counter(index).name} is {seen[index]}, expected {allowed}")
+        return problems
+
+    async def counter_problems(self) -> list:
+        problems = self.counter_mismatches(await self.read_counters())
         overflow = await self.read(Reg.FAULT_OVERFLOW)
         if overflow:
             problems.append(f"FAULT_OVERFLOW is {overflow}")

@@ -10,8 +10,8 @@ import numpy as np
 
 from .numeric import (ELEMENT_BYTES, ElementCheck, Reduction, accumulation_type,
                       narrow, widen)
-from .packet import (DATA_OPCODES, FAULT_COUNTER, GROUP_VISIT_PERIOD, GROUPS,
-                     HEADER_BYTES, MAX_ELEMENTS, PORTS, SERIAL_HALF,
+from .packet import (BEAT_BYTES, DATA_OPCODES, FAULT_COUNTER, GROUP_VISIT_PERIOD,
+                     GROUPS, HEADER_BYTES, MAX_ELEMENTS, PORTS, SERIAL_HALF,
                      SEQUENCE_RANGE, SLOT_VISIT_PERIOD, SLOTS, TIMER_MINIMUM,
                      WINDOW, COUNTERS, CommandStatus, Counter, DType,
                      Direction, FaultKind, Frame, GroupState, Header,
@@ -35,6 +35,14 @@ RETRY_STEPS = 3
 
 # Replays and resends that may wait in the pending-send queue
 WAITING_SENDS = 64
+
+# Elements of one accumulator word, the unit that STALE_BEATS counts
+WORD_LANES = 32
+
+# A word complete at the ingress this long before its slot is freed has been
+# merged. Words held longer than PAYLOAD_HORIZON are forgotten.
+MERGE_BOUND     = HEADER_WAIT
+PAYLOAD_HORIZON = 4096
 
 
 def retry_bound(timeout: int) -> int:
@@ -91,6 +99,9 @@ class FaultRecord:
 class Outcome:
     action: str
     fault: FaultKind | None = None
+    operation: "Operation | None" = None
+    word_beats: list = field(default_factory=list)
+    end_beat: int | None = None
 
 
 # ------------------------------------------------------------------------------
@@ -269,6 +280,10 @@ class Operation:
     fault: FaultKind | None = None
     end_seen: int | None = None
     freed: int | None = None
+    free_window: tuple | None = None
+    settled: bool = False
+    free_at_end: bool = False
+    words: list = field(default_factory=list)
 
 
 @dataclass
@@ -312,6 +327,7 @@ class NodeModel:
         self.groups = {}
         self.counters = np.zeros(COUNTERS, dtype=np.int64)
         self.counter_margin = np.zeros(COUNTERS, dtype=np.int64)
+        self.counter_extra = np.zeros(COUNTERS, dtype=np.int64)
         self.faults = []
         self.expected = []
         self.ambiguous = []
@@ -738,7 +754,7 @@ class NodeModel:
 
     def _release(self, group: Group, entry: Entry, advance: bool = True, earliest: int | None = None):
         if entry.has_slot and entry.operation is not None:
-            entry.operation.freed = self.now
+            self._freed(entry.operation, earliest, settled=self._phase_sent(entry))
         self._free_slot(group, entry)
         entry.state = State.RELEASED
         self._mark(entry)
@@ -752,14 +768,18 @@ class NodeModel:
             group.entries[index] = Entry(seq=(group.base + WINDOW) % SEQUENCE_RANGE)
             group.base = (group.base + 1) % SEQUENCE_RANGE
 
-    def _abort(self, group: Group, entry: Entry, up: bool, kind: FaultKind, rank=None):
+    def _abort(self, group: Group, entry: Entry, up: bool, kind: FaultKind, rank=None,
+               settled: bool = False, at_end: bool = False):
+        """With settled, every word of the slot was written before the free. With
+        at_end, the free follows the end of the packet being received."""
         operation = entry.operation if entry.state in SLOT_STATES else None
         children = group.config.children
         down = self._control(group, entry.seq, Opcode.ABORT, Direction.DOWN, children,
                              multicast=True, kind="abort_down")
         if operation is not None:
             operation.outcome, operation.ended, operation.fault = "abort", self.now, kind
-            operation.freed = self.now
+            operation.free_at_end = at_end
+            self._freed(operation, settled=settled or self._phase_sent(entry))
             down.on_packet = self._end_seen(operation)
         self._emit(down)
         if up and not group.config.root:
@@ -774,6 +794,60 @@ class NodeModel:
         self._mark(entry)
         group.deadline = self.now + self.retention
         self._check_closed(group)
+
+    # --------------------------------------------------------------------------
+    # Words in flight to a freed slot
+    # --------------------------------------------------------------------------
+
+    def payload_arrived(self, outcome: Outcome | None, cycles: list):
+        """The ingress has taken every beat of a packet whose payload went to a slot.
+
+        cycles holds the cycle of each beat. A word reaches the bank only once
+        its last byte has arrived, and the bank drops it if its slot was freed
+        before the write.
+        """
+        if outcome is None or outcome.operation is None or not cycles:
+            return
+        operation = outcome.operation
+        operation.words += [cycles[min(beat, len(cycles) - 1)] for beat in outcome.word_beats]
+        if outcome.end_beat is not None and operation.free_at_end and operation.free_window is None:
+            end = cycles[min(outcome.end_beat, len(cycles) - 1)]
+            operation.free_window = (end, end + 2 * EVENT_SLACK)
+        self._settle_words(operation)
+
+    @staticmethod
+    def _phase_sent(entry: Entry) -> bool:
+        """The partial or multicast has left, so every word it carried was written."""
+        return entry.data_complete and entry.state in (State.UPWAIT, State.RETAIN)
+
+    def _freed(self, operation: Operation, earliest: int | None = None, settled: bool = False):
+        """The slot of an operation is freed. The design frees it between the two
+        cycles of its free window."""
+        operation.freed = self.now
+        operation.settled = settled
+        if self.window is not None:
+            operation.free_window = (self.window[0], self.window[1] + 2 * EVENT_SLACK)
+        elif not operation.free_at_end:
+            low = self.now if earliest is None else earliest
+            operation.free_window = (low, self.now + 2 * EVENT_SLACK)
+        self._settle_words(operation)
+
+    def _settle_words(self, operation: Operation):
+        """Count the words of a freed slot that surely came too late, and leave
+        free those that may have."""
+        if operation.settled:
+            operation.words = []
+            return
+        if operation.freed is None or operation.free_window is None:
+            operation.words = [cycle for cycle in operation.words if cycle + PAYLOAD_HORIZON >= self.now]
+            return
+        low, high = operation.free_window
+        for cycle in operation.words:
+            if cycle >= high:
+                self.counters[Counter.STALE_BEATS] += 1
+            elif cycle + MERGE_BOUND >= low:
+                self.counter_extra[Counter.STALE_BEATS] += 1
+        operation.words = []
 
     @staticmethod
     def _end_seen(operation: Operation):
@@ -831,7 +905,7 @@ class NodeModel:
         if discard:
             if entry.operation is not None:
                 entry.operation.outcome = None
-            self._abort(group, entry, up=phase != State.RETAIN, kind=FaultKind.POISON)
+            self._abort(group, entry, up=phase != State.RETAIN, kind=FaultKind.POISON, settled=True)
             return
         entry.data_complete = True
         entry.complete_time = self.now
@@ -986,6 +1060,7 @@ class NodeModel:
 
         # A framing error past the first beat cuts the packet there
         late = frame.late_error()
+        end_beat = len(frame.beats) - 1 if late is None else late
         if late is not None:
             self._fault(FaultKind.HDR_LENGTH)
             frame = frame.cut(late)
@@ -1030,7 +1105,24 @@ class NodeModel:
             Opcode.NACK:         self._nack_received,
             Opcode.ABORT:        self._abort_received,
         }[Opcode(header.opcode)]
-        return handler(group, header, entry, frame, truncated)
+        outcome = handler(group, header, entry, frame, truncated)
+        if outcome.operation is not None:
+            outcome.word_beats = self._word_beats(header, end_beat)
+            if truncated:
+                outcome.end_beat = end_beat
+        return outcome
+
+    @staticmethod
+    def _word_beats(header: Header, end_beat: int) -> list:
+        """Ingress beat that completes each word of a payload. The padding of a
+        truncated payload comes with its last beat."""
+        size = ELEMENT_BYTES[DType(header.dtype)]
+        words = (header.count + WORD_LANES - 1) // WORD_LANES
+        beats = []
+        for word in range(words):
+            last_byte = HEADER_BYTES + min(header.count, WORD_LANES * (word + 1)) * size - 1
+            beats.append(min(last_byte // BEAT_BYTES, end_beat))
+        return beats
 
     def _unexpected(self) -> Outcome:
         self.counters[Counter.UNEXPECTED] += 1
@@ -1113,16 +1205,17 @@ class NodeModel:
         if entry.bitmap == group.config.children:
             self._complete(group, entry)
             action = "complete"
+        outcome = Outcome(action, operation=entry.operation)
         if truncated:
             self._truncation_event(group, entry, header)
-        return Outcome(action)
+        return outcome
 
     def _truncation_event(self, group, entry, header):
         # The poisoned partial may end UPWAIT first, giving POISON instead
         if entry.state == State.UPWAIT:
             self.ambiguous.append((self.now, "truncated completing contribution"))
         if entry.state in (State.COLLECT, State.UPWAIT):
-            self._abort(group, entry, up=True, kind=FaultKind.TRUNCATED)
+            self._abort(group, entry, up=True, kind=FaultKind.TRUNCATED, at_end=True)
         elif entry.state == State.RETAIN:
             self._fault(FaultKind.TRUNCATED, group.gid, entry.seq)
 
@@ -1155,9 +1248,10 @@ class NodeModel:
                                         on_sent=self._sent_callback(group, entry))
         entry.phase_packet.on_packet = self._end_seen(entry.operation)
         self._emit(entry.phase_packet)
+        outcome = Outcome("stored", operation=entry.operation)
         if truncated:
             self._truncation_event(group, entry, header)
-        return Outcome("stored")
+        return outcome
 
     def _retransmit_request(self, group, header, entry, frame, truncated) -> Outcome:
         if entry is None:

@@ -1054,6 +1054,138 @@ def test_timer_resend_after_the_result_may_be_discarded():
 
 
 # ------------------------------------------------------------------------------
+# Words that reach a freed slot
+# ------------------------------------------------------------------------------
+
+
+def child_abort(group, seq, rank):
+    return build_frame(Header(opcode=Opcode.ABORT, direction=Direction.UP, group=group, seq=seq, rank=rank))
+
+
+def beat_cycles(frame, first, stalled_after=None, resume=None):
+    """Acceptance cycle of each beat, one a cycle, with a stall after beat stalled_after."""
+    cycles = []
+    for beat in range(len(frame.beats)):
+        if stalled_after is not None and beat > stalled_after:
+            cycles.append(resume + beat - stalled_after - 1)
+        else:
+            cycles.append(first + beat)
+    return cycles
+
+
+def stale_counts(model):
+    return int(model.counters[Counter.STALE_BEATS]), int(model.counter_extra[Counter.STALE_BEATS])
+
+
+def test_word_beats_follow_the_payload_layout():
+    model = NodeModel()
+    model.create(40, root_group(children=0b11, dtype=DType.BF16))
+    wide = model.receive(contribution(40, 0, 0, np.ones(1024, np.float32)))
+    assert wide.operation is not None
+    assert wide.word_beats == [word + 1 for word in range(32)]
+    assert model.receive(contribution(40, 0, 1, np.ones(100, np.float32))).operation is None
+    narrow = model.receive(contribution(40, 1, 1, np.ones(100, ml_dtypes.bfloat16), dtype=DType.BF16))
+    assert narrow.word_beats == [0, 1, 1, 1]
+
+
+def test_stale_beats_after_abort():
+    """The words of a payload that resumes after the abort of its operation are dropped."""
+    model = timed_leaf(root=True)
+    frame = contribution(8, 0, 1, np.ones(1024, np.float32))
+    outcome = model.receive(frame, now=100)
+    assert outcome.action == "accepted"
+    assert model.receive(child_abort(8, 0, 2), now=1000).action == "aborted"
+    assert stale_counts(model) == (0, 0)
+    model.payload_arrived(outcome, beat_cycles(frame, 100, stalled_after=9, resume=2000))
+    assert stale_counts(model) == (32 - 9, 0)
+
+
+def test_stale_beats_near_the_free_are_left_open():
+    model = timed_leaf(root=True)
+    frame = contribution(8, 0, 1, np.ones(256, np.float32))
+    outcome = model.receive(frame, now=100)
+    model.receive(child_abort(8, 0, 2), now=105)
+    model.payload_arrived(outcome, beat_cycles(frame, 100))
+    assert stale_counts(model) == (0, 8)
+
+
+def test_stale_beats_counted_when_the_free_comes_later():
+    """Words held before the free are settled by the free."""
+    model = timed_leaf(root=True)
+    early = contribution(8, 0, 1, np.ones(64, np.float32))
+    outcome = model.receive(early, now=100)
+    model.payload_arrived(outcome, beat_cycles(early, 100))
+    model.receive(child_abort(8, 0, 2), now=2000)
+    assert stale_counts(model) == (0, 0)
+    late = contribution(8, 1, 1, np.ones(64, np.float32))
+    outcome = model.receive(late, now=2100)
+    model.payload_arrived(outcome, beat_cycles(late, 2100))
+    model.receive(child_abort(8, 1, 2), now=2200)
+    assert stale_counts(model) == (0, 2)
+
+
+def test_no_stale_beats_without_a_free():
+    model = timed_leaf(root=True)
+    for rank in (1, 2):
+        frame = contribution(8, 0, rank, np.ones(512, np.float32))
+        outcome = model.receive(frame, now=100 * rank)
+        model.payload_arrived(outcome, beat_cycles(frame, 100 * rank))
+    assert model.state_of(8, 0) == State.RETAIN
+    assert stale_counts(model) == (0, 0)
+
+
+def test_truncated_payload_frees_at_its_end():
+    """The truncation event follows the packet's last beat, so its own words are left open."""
+    model = timed_leaf()
+    frame = Frame.from_bytes(contribution(8, 0, 1, np.ones(256, np.float32)).kept_bytes()[:32 + 300])
+    outcome = model.receive(frame, now=100)
+    assert outcome.end_beat == 2 and outcome.word_beats == [1, 2, 2, 2, 2, 2, 2, 2]
+    assert model.state_of(8, 0) == State.ABORTED
+    model.payload_arrived(outcome, [100, 101, 500])
+    assert stale_counts(model) == (0, 7)
+    late = contribution(8, 0, 2, np.ones(256, np.float32))
+    assert model.receive(late, now=1000).action == "abort_to_sender"
+    assert stale_counts(model) == (0, 7)
+
+
+def test_words_after_a_timer_abort_are_stale():
+    """The abort deadline frees the slot within its timer window."""
+    model = timed_leaf()
+    frame = contribution(8, 0, 1, np.ones(128, np.float32))
+    outcome = model.receive(frame, now=100)
+    model.advance(100 + 4 * 1024 + TIMER_LATE)
+    assert model.state_of(8, 0) == State.ABORTED
+    model.payload_arrived(outcome, beat_cycles(frame, 100, stalled_after=1, resume=100 + 5000))
+    assert stale_counts(model) == (3, 0)
+
+
+def test_abort_after_the_partial_left_counts_nothing():
+    model = timed_leaf()
+    for rank in (1, 2):
+        frame = contribution(8, 0, rank, np.ones(128, np.float32))
+        outcome = model.receive(frame, now=100 * rank)
+        model.payload_arrived(outcome, beat_cycles(frame, 100 * rank))
+    model.now = 250
+    model.expected[-1].on_sent(False)
+    model.receive(downward(Opcode.NACK, 8, 0, nack_reason=NackReason.STALE), now=260)
+    assert model.state_of(8, 0) == State.ABORTED
+    assert stale_counts(model) == (0, 0)
+
+
+def test_poisoned_phase_send_settles_every_word():
+    model = timed_leaf(root=True)
+    for rank, now, length in ((1, 100, None), (2, 200, 32 + 8)):
+        frame = Frame.from_bytes(contribution(8, 0, rank, np.ones(128, np.float32)).kept_bytes()[:length])
+        outcome = model.receive(frame, now=now)
+        model.payload_arrived(outcome, beat_cycles(frame, now))
+    multicast = model.expected[-1]
+    assert multicast.kind == "root_multicast" and multicast.discard
+    multicast.on_sent(True)
+    assert model.state_of(8, 0) == State.ABORTED
+    assert stale_counts(model) == (0, 0)
+
+
+# ------------------------------------------------------------------------------
 # Replays and resends waiting for a send context
 # ------------------------------------------------------------------------------
 

@@ -19,6 +19,13 @@ OVERFLOW_EXTRA  = 6
 DROP_BURST      = 40
 REPLAY_BURST    = 80
 
+# Beats of a 1,024-element contribution taken before its ingress stalls, the
+# wait on each side of the abort, longer than any word takes to merge, and the
+# beat rates at which the rest follows
+STALL_BEATS     = 8
+STALL_CYCLES    = 600
+STALL_RATES     = (1.0, 0.25)
+
 # Two per egress port
 SEND_CONTEXTS   = 8
 
@@ -279,12 +286,8 @@ async def queue_overflow(inr: Inr):
     assert all(record == (FaultKind.STALE, 800, older, 0, 2) for record in records), records[:4]
     assert await inr.read(Reg.FAULT_OVERFLOW) == OVERFLOW_EXTRA, "popping changed FAULT_OVERFLOW"
     assert not int(inr.dut.o_irq.value)
-    seen = await inr.read_counters()
-    for index in range(COUNTERS):
-        if index in inr.loose_counters:
-            continue
-        assert seen[index] == int(inr.model.counters[index]), \
-            f"counter {Counter(index).name} is {seen[index]}, expected {int(inr.model.counters[index])}"
+    problems = inr.counter_mismatches(await inr.read_counters())
+    assert not problems, "; ".join(problems)
     problems = inr.scoreboard.report()
     assert not problems, "; ".join(problems)
     inr.fault_log = []
@@ -296,7 +299,6 @@ async def test_faults_and_counters(dut):
     """Every fault kind, every counter, queue overflow, the interrupt and the abort deadline."""
     inr = Inr(dut)
     await inr.start(irq=False)
-    inr.loose_counters.add(Counter.STALE_BEATS)
 
     # Root, below the root, without quota, and one holding the rest of the pool
     await inr.group_create(gid=800, children=mask_of([2, 18]), root=True, quota=4)
@@ -310,6 +312,8 @@ async def test_faults_and_counters(dut):
     await memory_faults(inr)
     await dropped_sends(inr)
     await inr.finish()
+
+    # STALE_BEATS is checked here as well, with its stimulus in test_stale_beats
     for index in range(COUNTERS):
         if index != Counter.STALE_BEATS:
             assert inr.model.counters[index] > 0, f"no stimulus for counter {Counter(index).name}"
@@ -319,6 +323,55 @@ async def test_faults_and_counters(dut):
     await inr.reset()
     await inr.wait_initialized()
     await abort_deadline(inr)
+
+
+# ------------------------------------------------------------------------------
+# Words that reach a freed slot
+# ------------------------------------------------------------------------------
+
+
+async def stalled_across_abort(inr: Inr, gid: int, seq: int, ports, rate: float) -> tuple:
+    """A 1,024-element contribution from ports[0] stalls in its payload while ports[1]
+    aborts its operation, then resumes at the given beat rate. Returns the rises of
+    STALE_BEATS at the ports and in the model."""
+    address = counter_address(Counter.STALE_BEATS)
+    before = (await inr.read(address), int(inr.model.counters[Counter.STALE_BEATS]))
+    ingress = slice_of(ports[0])
+    data = exact_values(inr.np_rng, DType.FP32, 1024)
+    transfer = inr.queue(ingress, inr.contribution_frame(ports[0], gid, seq, data))
+    await inr.stall_after(ingress, transfer, STALL_BEATS)
+    assert transfer.outcome.action == "accepted", transfer.outcome
+    await inr.cycles(STALL_CYCLES)
+    await inr.child_abort(port=ports[1], gid=gid, seq=seq)
+    await inr.wait_abort(gid, seq, Direction.UP)
+    await inr.cycles(STALL_CYCLES)
+    inr.sources[ingress].gaps.on_probability = rate
+    await inr.wait_transfer(transfer)
+    inr.resume(ingress)
+    await inr.cycles(STALL_CYCLES)
+    await expect_records(inr, FaultKind.ABORT_RECEIVED)
+    return (await inr.read(address) - before[0], int(inr.model.counters[Counter.STALE_BEATS]) - before[1])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_stale_beats(dut):
+    """Words of an accepted contribution that arrive after its operation was aborted are dropped and counted."""
+    inr = Inr(dut)
+    await inr.start()
+    ports = [3, 19]
+    await inr.group_create(gid=805, children=mask_of(ports), parent_port=62, root=False, quota=2, rank=5)
+
+    # Word w is complete with beat w + 1, so the words after the stall are dropped
+    stale = 1024 // 32 - (STALL_BEATS - 1)
+    mismatches = []
+    for seq, rate in enumerate(STALL_RATES):
+        seen, expected = await stalled_across_abort(inr, 805, seq, ports, rate)
+        assert expected == stale, f"model drops {expected} words, expected {stale}"
+        if seen != expected:
+            mismatches.append(f"STALE_BEATS rose by {seen} with {rate:.0%} of cycles carrying a beat, "
+                              f"expected {expected}")
+    assert not mismatches, "; ".join(mismatches)
+    await inr.finish()
 
 
 # ------------------------------------------------------------------------------

@@ -7,7 +7,7 @@ import numpy as np
 
 from env import Inr, mask_of, slice_of
 from env.memory import data_bit, flip_top
-from model import NUMPY_TYPE, Counter, Direction, DType, FaultKind, Flag, Operator, Reduction, widen
+from model import NUMPY_TYPE, Direction, DType, FaultKind, Flag, Operator, Reduction, widen
 from test_ecc import MERGE_CYCLES, opening_slot
 
 NARROW_TYPES  = (DType.BF16, DType.FP16, DType.E4M3, DType.E5M2)
@@ -337,7 +337,6 @@ async def test_flags_fp8_saturation(dut):
 async def test_flags_poisoned_beat(dut):
     """A double-bit error in the beat that raised the flags: the replay is discarded with the multicast's flags."""
     inr = await started(dut)
-    inr.loose_counters.add(Counter.STALE_BEATS)
     rng = inr.np_rng
     for index, dtype in enumerate(NARROW_TYPES):
         gid = 950 + index

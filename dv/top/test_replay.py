@@ -338,7 +338,6 @@ async def test_replay_waiting_limit(dut):
 async def test_replay_waits_on_poisoned_result(dut):
     """A double-bit error in a retained result while its replay waits: the replay is discarded."""
     inr = await started(dut)
-    inr.loose_counters.add(Counter.STALE_BEATS)
     rng = inr.np_rng
     ports = [4, 20]
     filler_ports = [16 * slice_index + offset for slice_index in range(4) for offset in (10, 11, 12)]

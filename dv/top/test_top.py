@@ -7,10 +7,10 @@ import numpy as np
 
 from env import SLVERR, GroupTraffic, Inr, mask_of, run_groups, slice_of
 from env.data import exact_values, random_values
-from model import (BEAT_BYTES, REG_RESET, Beat, CommandStatus, Counter,
-                   Direction, DType, FaultKind, Frame, GroupState, Header,
-                   NackReason, Opcode, Reg, State, build_frame,
-                   contiguous_keep, group_config_word)
+from model import (BEAT_BYTES, REG_RESET, Beat, CommandStatus, Direction,
+                   DType, FaultKind, Frame, GroupState, Header, NackReason,
+                   Opcode, Reg, State, build_frame, contiguous_keep,
+                   group_config_word)
 
 # Element counts around the beat boundaries of FP32 and INT32 payloads
 COUNTS = [1, 2, 23, 24, 25, 56, 57, 100, 255, 256, 511, 512, 777, 1000, 1023, 1024]
@@ -371,7 +371,6 @@ async def test_header_errors(dut):
 async def test_length_errors_multibeat(dut):
     """A short middle beat or a broken last TKEEP, found after the header."""
     inr = await started(dut)
-    inr.loose_counters.add(Counter.STALE_BEATS)
     await inr.group_create(gid=61, children=mask_of([20, 52]), root=True, dtype="int32", op="sum", quota=4)
     data = np.arange(100, dtype=np.int32)
 
@@ -404,7 +403,6 @@ async def test_length_errors_multibeat(dut):
 async def test_truncated_and_overlength(dut):
     """Truncated packets abort their operation, excess bytes are ignored."""
     inr = await started(dut)
-    inr.loose_counters.add(Counter.STALE_BEATS)
     rng = inr.np_rng
 
     # Truncated contribution to an open operation
