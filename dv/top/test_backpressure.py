@@ -6,13 +6,14 @@ import cocotb
 
 from env import SLICES, Inr, mask_of, slice_of
 from env.data import exact_values
-from model import WAITING_SENDS, Counter, DType, Opcode, counter_address
+from model import WAITING_SENDS, Counter, Direction, DType, Opcode, counter_address
 from model.node import EVENT_SLACK
 
 SEND_CONTEXTS  = 8
 STALL_GROUPS   = [10, 11, 12, 13, 14, 15]
 RETAIN_GROUP   = 16
 NONROOT_GROUP  = 20
+ABORT_GROUP    = 21
 PARENT_PORT    = 63
 COUNTS         = [24, 200, 1, 1024]
 RETRY_SENDS    = 80
@@ -153,4 +154,39 @@ async def test_egress_backpressure(dut):
     await inr.expect_up(NONROOT_GROUP, 0)
     await inr.parent_result(NONROOT_GROUP, 0, partial)
     await inr.wait_multicast(NONROOT_GROUP, 0)
+    await inr.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_abort_behind_stalled_sends(dut):
+    """ABORTs raised while one, two and three multicasts wait on stalled egress ports."""
+    inr = Inr(dut)
+    await inr.start()
+    stalled = STALL_GROUPS[:SLICES - 1]
+    for index, gid in enumerate(stalled):
+        await inr.group_create(gid=gid, children=mask_of(root_children(index)), root=True, quota=2)
+    abort_ports = [6, 38]
+    await inr.group_create(gid=ABORT_GROUP, children=mask_of(abort_ports), parent_port=PARENT_PORT, root=False,
+                           quota=2, rank=4)
+
+    for seq in range(len(stalled)):
+        inr.hold_egress()
+        seen = len(inr.scoreboard.history)
+        for index, gid in enumerate(stalled[:seq + 1]):
+            for _, transfer in await complete(inr, gid, seq, root_children(index), 256):
+                await inr.wait_transfer(transfer)
+        await inr.contribute(abort_ports[0], ABORT_GROUP, seq, exact_values(inr.np_rng, DType.FP32, 64))
+        await inr.cycles(2 * EVENT_SLACK)
+        transfer = await inr.child_abort(port=abort_ports[1], gid=ABORT_GROUP, seq=seq)
+        assert transfer.outcome.action == "aborted", transfer.outcome
+        await inr.cycles(200)
+        assert len(inr.scoreboard.history) == seen, "a packet left an egress port with TREADY low"
+
+        # Every multicast and both ABORTs once the ports open
+        inr.hold_egress(False)
+        for gid in stalled[:seq + 1]:
+            await inr.wait_multicast(gid, seq)
+        await inr.wait_abort(ABORT_GROUP, seq, Direction.DOWN)
+        await inr.wait_abort(ABORT_GROUP, seq, Direction.UP)
+        await inr.check_faults()
     await inr.finish()

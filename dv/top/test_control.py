@@ -5,10 +5,10 @@
 import cocotb
 import numpy as np
 
-from env import Inr, mask_of
+from env import Inr, mask_of, slice_of
 from env.data import exact_values
-from model import (SLOT_VISIT_PERIOD, Direction, DType, NackReason, Opcode,
-                   Reg, State)
+from model import (SLOT_VISIT_PERIOD, Counter, Direction, DType, NackReason,
+                   Opcode, Reg, State)
 
 # Cycles from a first beat to its event, and from a timer event to its packet
 TIMER_SLACK = 96
@@ -153,4 +153,102 @@ async def test_retry_deadlines(dut):
     for packet in inr.arrivals.get((Opcode.RETX_REQUEST, 82, 0), []):
         assert packet.multicast and packet.destination == 1 << 24, \
             f"retransmit request to {packet.destination:#x}, expected the missing child 24 only"
+    await inr.finish()
+
+
+# ------------------------------------------------------------------------------
+# Packets no state expects
+# ------------------------------------------------------------------------------
+
+
+async def unexpected_in(inr: Inr, gid: int, seq: int, state: State, packets):
+    """Send (ingress, frame) pairs to an operation in the given state. Each is dropped and counted."""
+    assert inr.model.state_of(gid, seq) == state, \
+        f"group {gid} seq {seq} is {inr.model.state_of(gid, seq)}, expected {state.name}"
+    for ingress, frame in packets:
+        transfer = await inr.send(ingress, frame)
+        assert transfer.outcome.action == "unexpected", \
+            f"seq {seq} in {state.name}: model gives {transfer.outcome.action}"
+    await inr.cycles(MERGE_CYCLES)
+    assert inr.model.state_of(gid, seq) == state
+    problems = inr.counter_mismatches(await inr.read_counters())
+    assert not problems, f"seq {seq} in {state.name}: " + "; ".join(problems)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_wrong_direction_every_state(dut):
+    """Packets in the wrong direction in every entry state, and those a state does not take in the right one."""
+    inr = await started(dut)
+    rng = inr.np_rng
+    gid, parent, child, other = 84, 57, 8, 24
+    await inr.group_create(gid=gid, children=mask_of([child, other]), parent_port=parent, root=False,
+                           quota=8, rank=6)
+    values = {seq: {port: exact_values(rng, DType.FP32, 64) for port in (child, other)} for seq in range(8)}
+
+    async def upward(seq, answer=True):
+        for port in (child, other):
+            await inr.contribute(port=port, gid=gid, seq=seq, data=values[seq][port])
+        partial = await inr.expect_up(gid, seq)
+        if answer:
+            await inr.parent_result(gid, seq, partial)
+            await inr.wait_multicast(gid, seq)
+        await inr.cycles(64)
+
+    # Seq 0 open below the others, so that a released entry stays RELEASED
+    await inr.contribute(port=child, gid=gid, seq=0, data=values[0][child])
+    await upward(1)
+    await upward(2)
+    await inr.contribute(port=child, gid=gid, seq=3, data=values[3][child])
+    await inr.cycles(MERGE_CYCLES)
+    await inr.child_abort(port=other, gid=gid, seq=3)
+    await inr.wait_abort(gid, 3, Direction.UP)
+    await inr.wait_abort(gid, 3, Direction.DOWN)
+    await upward(5, answer=False)
+    await inr.check_faults()
+
+    def frames(seq):
+        data = values[seq][child]
+        down, up = slice_of(parent), slice_of(child)
+        return {
+            "contribution_down": (down, inr.contribution_frame(parent, gid, seq, data, direction=Direction.DOWN,
+                                                               rank=0)),
+            "result_up":         (up, inr.contribution_frame(child, gid, seq, data, opcode=Opcode.RESULT)),
+            "retx_up":           (up, inr.control_frame(Opcode.RETX_REQUEST, gid, seq, child, Direction.UP)),
+            "nack_up":           (up, inr.control_frame(Opcode.NACK, gid, seq, child, Direction.UP,
+                                                        NackReason.STALE)),
+            "result_down":       (down, inr.contribution_frame(parent, gid, seq, data, opcode=Opcode.RESULT,
+                                                               direction=Direction.DOWN, rank=0)),
+            "retx_down":         (down, inr.control_frame(Opcode.RETX_REQUEST, gid, seq, 0, Direction.DOWN)),
+            "nack_down":         (down, inr.control_frame(Opcode.NACK, gid, seq, 0, Direction.DOWN,
+                                                          NackReason.STALE)),
+            "abort_up":          (up, inr.control_frame(Opcode.ABORT, gid, seq, child, Direction.UP)),
+            "abort_down":        (down, inr.control_frame(Opcode.ABORT, gid, seq, 0, Direction.DOWN)),
+        }
+
+    # Wrong directions everywhere, and in the right direction what the state does not take
+    wrong = ["contribution_down", "result_up", "retx_up", "nack_up"]
+    ended = ["result_down", "retx_down", "nack_down", "abort_up", "abort_down"]
+    states = {
+        State.IDLE:     (6, wrong + ["result_down", "nack_down"]),
+        State.COLLECT:  (0, wrong + ["result_down", "retx_down", "nack_down"]),
+        State.UPWAIT:   (5, wrong),
+        State.RETAIN:   (2, wrong + ended),
+        State.ABORTED:  (3, wrong + ended),
+        State.RELEASED: (1, wrong + ended),
+    }
+    before = inr.model.counters[Counter.UNEXPECTED]
+    for state, (seq, names) in states.items():
+        await unexpected_in(inr, gid, seq, state, [frames(seq)[name] for name in names])
+    sent = sum(len(names) for _, names in states.values())
+    assert inr.model.counters[Counter.UNEXPECTED] - before == sent
+
+    # The open operations end as they would have without those packets
+    await inr.contribute(port=other, gid=gid, seq=0, data=values[0][other])
+    for seq in (0, 5):
+        partial = await inr.expect_up(gid, seq)
+        await inr.parent_result(gid, seq, partial)
+        await inr.wait_multicast(gid, seq)
+    transfer = await inr.contribute(port=other, gid=gid, seq=2, data=values[2][other])
+    assert transfer.outcome.action == "replay"
+    await inr.wait_replay(gid, 2, other)
     await inr.finish()

@@ -21,7 +21,6 @@ DOUBLE_COUNT = (meta_bit("count", 0), meta_bit("count", 1))
 async def started(dut) -> Inr:
     inr = Inr(dut)
     await inr.start()
-    inr.loose_counters.add(Counter.STALE_BEATS)
     return inr
 
 
@@ -61,9 +60,9 @@ async def test_ecc_single_bit(dut):
     data = {port: exact_values(rng, DType.FP32, 256) for port in ports}
     slot = await opening_slot(inr, ports[0], 700, 0, data[ports[0]])
 
-    # One flip in each of five words of the open slot
-    flips = {0: data_bit(9, 17), 1: check_bit(3, 5), 2: meta_bit("count", 0), 3: meta_bit("check", 2),
-             5: meta_bit("flags", 1)}
+    # One flip in each word of the open slot, data and metadata in all four banks
+    flips = {0: data_bit(9, 17), 1: check_bit(3, 5), 2: data_bit(20, 31), 3: check_bit(12, 0),
+             4: meta_bit("count", 0), 5: meta_bit("check", 2), 6: meta_bit("flags", 1), 7: meta_bit("final")}
     for beat, bit in flips.items():
         flip_top(dut, slot, beat, bit)
     inr.model.counters[Counter.ECC_CORRECTED] += len(flips)
@@ -152,12 +151,15 @@ async def test_ecc_double_bit_last_merge(dut):
     slot = await opening_slot(inr, ports[0], 720, 0, data[ports[0]])
     await inr.contribute(port=ports[1], gid=720, seq=0, data=data[ports[1]])
     await inr.cycles(MERGE_CYCLES)
+
+    # Merge counts in four consecutive words, one in each bank
     flip_top(dut, slot, 2, *DOUBLE_DATA)
-    flip_top(dut, slot, 5, *DOUBLE_COUNT)
+    for beat in range(3, 7):
+        flip_top(dut, slot, beat, *DOUBLE_COUNT)
     inr.model.poison_input(720, 0)
     transfer = await inr.contribute(port=ports[2], gid=720, seq=0, data=data[ports[2]])
     assert transfer.outcome.action == "complete"
-    inr.model.memory_error(720, 0, words=2)
+    inr.model.memory_error(720, 0, words=5)
     multicast = await inr.wait_multicast(720, 0)
     assert multicast.discard, "multicast of a poisoned result without the discard flag"
     await inr.wait_abort(720, 0, Direction.DOWN)
