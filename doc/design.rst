@@ -963,7 +963,8 @@ Truncation and excess bytes        top::test_truncated_and_overlength,
 Collisions on one word             top::test_same_beat_from_two_ingresses, bank::test_hazard_stress,
                                    bank::test_lockstep_rate
 Window, states and duplicates      top::test_window_edges, top::test_sequence_wraparound,
-                                   top::test_duplicates, pipe::test_contribution_in_every_state,
+                                   top::test_duplicates, top::test_wrong_direction_every_state,
+                                   pipe::test_contribution_in_every_state,
                                    pipe::test_other_packets_in_every_state
 Slots, quotas and the shared pool  top::test_no_free_slot, top::test_quota_limits,
                                    pipe::test_quota_and_shared_pool, pipe::test_alloc_meets_release
@@ -980,11 +981,13 @@ Replays and resends waiting        top::test_replay_burst_stalled, top::test_rep
 Memory errors                      top::test_ecc_single_bit, top::test_ecc_double_bit_open,
                                    top::test_ecc_poisoned_retain, top::test_ecc_poison_burst,
                                    bank::test_ecc_merge, bank::test_ecc_read_back
-Faults, counters and interrupt     top::test_faults_and_counters, fault::test_overflow,
-                                   fault::test_interrupt, csr::test_fault_head_and_pop
+Faults, counters and interrupt     top::test_faults_and_counters, top::test_stale_beats,
+                                   fault::test_overflow, fault::test_interrupt,
+                                   csr::test_fault_head_and_pop
 Registers and timer rule           top::test_registers, top::test_retention_rule,
                                    csr::test_reset_values, csr::test_retention_rule
-Egress back-pressure               top::test_egress_backpressure, egress::test_done_backpressure
+Egress back-pressure               top::test_egress_backpressure, top::test_abort_behind_stalled_sends,
+                                   egress::test_done_backpressure
 Reset                              top::test_reset_mid_traffic, top::test_access_after_reset,
                                    and the reset test of every unit bench
 Throughput and latency             top::test_throughput, top::test_throughput_nonroot,
