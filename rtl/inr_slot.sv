@@ -5,7 +5,10 @@
 module inr_slot
   import inr_pkg::*;
   import inr_pipe_pkg::*;
-(
+#(
+    parameter int SLOT_COUNT = SLOTS,
+    parameter int DELIVERY_W = 16
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     output logic                   o_init_done,
@@ -43,7 +46,7 @@ module inr_slot
       sweep_slot_r <= '0;
     end else if (sweep_r) begin
       sweep_slot_r <= sweep_slot_r + 1'b1;
-      if (sweep_slot_r == slot_t'(SLOTS - 1)) sweep_r <= 1'b0;
+      if (sweep_slot_r == slot_t'(SLOT_COUNT - 1)) sweep_r <= 1'b0;
     end
   end
 
@@ -68,7 +71,10 @@ module inr_slot
     end
   end
 
-  inr_slot_free u_free (
+  inr_slot_free #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .DELIVERY_W(DELIVERY_W)
+  ) u_free (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_sweep     (sweep_r),
@@ -89,7 +95,9 @@ module inr_slot
   // Owner table and slot events
   // ============================================================================
 
-  inr_slot_owner u_owner (
+  inr_slot_owner #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_owner (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_enable      (!sweep_r),
@@ -128,8 +136,8 @@ module inr_slot
 `ifndef SYNTHESIS
   // Shadow state of every slot. A slot is owned from its allocation to its
   // free, and returning from its free until the return queue lets it go.
-  logic [SLOTS-1:0] owned_r;
-  logic [SLOTS-1:0] returning_r;
+  logic [SLOT_COUNT-1:0] owned_r;
+  logic [SLOT_COUNT-1:0] returning_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -5,7 +5,10 @@
 module inr_slot_free
   import inr_pkg::*;
   import inr_pipe_pkg::*;
-(
+#(
+    parameter int SLOT_COUNT = SLOTS,
+    parameter int DELIVERY_W = 16
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_sweep,
@@ -25,8 +28,8 @@ module inr_slot_free
   // The ring holds every slot exactly once. Positions from read_r to wait_r
   // are free, and positions from wait_r to tail_r wait for their delivery
   // snapshot. The pointers carry one wrap bit.
-  localparam int RING_W = SLOT_W + 1;
-  localparam int DELIVERY_W = 16;
+  localparam int INDEX_W = $clog2(SLOT_COUNT);
+  localparam int RING_W = INDEX_W + 1;
   localparam int PREFETCH = CANDIDATES + 3;
   localparam int PREFETCH_W = $clog2(PREFETCH + 1);
 
@@ -116,15 +119,15 @@ module inr_slot_free
   logic          [PORTS-1:0] reached;
 
   inr_ram_1r1w #(
-      .DEPTH(SLOTS),
+      .DEPTH(SLOT_COUNT),
       .WIDTH($bits(return_entry_t))
   ) u_return_ram (
       .i_clk    (i_clk),
       .i_rd_en  (1'b1),
-      .i_rd_addr(wait_nxt[SLOT_W-1:0]),
+      .i_rd_addr(wait_nxt[INDEX_W-1:0]),
       .o_rd_data(return_rdata),
       .i_wr_en  (i_free),
-      .i_wr_addr(tail_r[SLOT_W-1:0]),
+      .i_wr_addr(tail_r[INDEX_W-1:0]),
       .i_wr_data(push_entry)
   );
 
@@ -134,7 +137,7 @@ module inr_slot_free
     if (!i_rst_n) begin
       head_bypass_r <= 1'b0;
     end else begin
-      head_bypass_r <= i_free && tail_r[SLOT_W-1:0] == wait_nxt[SLOT_W-1:0];
+      head_bypass_r <= i_free && tail_r[INDEX_W-1:0] == wait_nxt[INDEX_W-1:0];
     end
     head_bypass_data_r <= push_entry;
   end
@@ -174,15 +177,15 @@ module inr_slot_free
   prefetch_count_t                kept;
 
   inr_ram_1r1w #(
-      .DEPTH(SLOTS),
+      .DEPTH(SLOT_COUNT),
       .WIDTH($bits(slot_gen_t))
   ) u_ring_ram (
       .i_clk    (i_clk),
       .i_rd_en  (issue),
-      .i_rd_addr(read_r[SLOT_W-1:0]),
+      .i_rd_addr(read_r[INDEX_W-1:0]),
       .o_rd_data(ring_rdata),
       .i_wr_en  (push),
-      .i_wr_addr(tail_r[SLOT_W-1:0]),
+      .i_wr_addr(tail_r[INDEX_W-1:0]),
       .i_wr_data(push_slot)
   );
 
@@ -234,7 +237,7 @@ module inr_slot_free
   // owned slot or the sweep, so the ring is never full when it meets a read.
   a_ring_read_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && push |-> read_r[SLOT_W-1:0] != tail_r[SLOT_W-1:0]);
+      issue && push |-> read_r[INDEX_W-1:0] != tail_r[INDEX_W-1:0]);
 
   c_ring_read_and_write :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) issue && push && !i_sweep);
@@ -247,13 +250,13 @@ module inr_slot_free
 
   a_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      RING_W'(tail_r - wait_r) <= RING_W'(SLOTS) && RING_W'(wait_r - read_r) <= RING_W'(SLOTS)
-      && RING_W'(tail_r - read_r) <= RING_W'(SLOTS));
+      RING_W'(tail_r - wait_r) <= RING_W'(SLOT_COUNT) && RING_W'(wait_r - read_r) <= RING_W'(SLOT_COUNT)
+      && RING_W'(tail_r - read_r) <= RING_W'(SLOT_COUNT));
 
   a_ring_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> RING_W'(tail_r - read_r) + RING_W'(prefetch_count_r) + RING_W'(read_pending_r)
-      < RING_W'(SLOTS));
+      < RING_W'(SLOT_COUNT));
 
   delivery_t [PORTS-1:0] outstanding;
 

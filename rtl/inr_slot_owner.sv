@@ -5,7 +5,9 @@
 module inr_slot_owner
   import inr_pkg::*;
   import inr_pipe_pkg::*;
-(
+#(
+    parameter int SLOT_COUNT = SLOTS
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_enable,
@@ -28,8 +30,9 @@ module inr_slot_owner
 );
 
   localparam int SOURCES = PORTS + 1;
-  localparam int WORD = 32;
-  localparam int WORDS = SLOTS / WORD;
+  // Proof sizes below 64 slots use two words, so the word index keeps a bit
+  localparam int WORD = SLOT_COUNT < 64 ? SLOT_COUNT / 2 : 32;
+  localparam int WORDS = SLOT_COUNT / WORD;
   localparam int WORD_INDEX_W = $clog2(WORDS);
   localparam int BIT_INDEX_W = $clog2(WORD);
 
@@ -47,7 +50,7 @@ module inr_slot_owner
 
   // Generation of the slot's current or next operation. It moves on at the
   // free, in step with the generation that the return queue hands out.
-  gen_t [SLOTS-1:0] slot_gen_r;
+  gen_t [SLOT_COUNT-1:0] slot_gen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) slot_gen_r <= '0;
@@ -63,14 +66,14 @@ module inr_slot_owner
   // because the pipeline would ignore it, and the free of a slot clears its
   // bit for the same reason. A pending bit therefore always stands for the
   // generation in slot_gen_r.
-  logic      [BANKS-1:0] poison_valid_r;
-  slot_evt_t [BANKS-1:0] poison_r;
-  logic      [BANKS-1:0] poison_current;
-  logic      [SLOTS-1:0] pending_r;
-  logic      [SLOTS-1:0] pending_nxt;
-  logic      [SLOTS-1:0] pending_set;
-  logic      [SLOTS-1:0] pending_clear;
-  logic      [WORDS-1:0] summary_r;
+  logic      [     BANKS-1:0] poison_valid_r;
+  slot_evt_t [     BANKS-1:0] poison_r;
+  logic      [     BANKS-1:0] poison_current;
+  logic      [SLOT_COUNT-1:0] pending_r;
+  logic      [SLOT_COUNT-1:0] pending_nxt;
+  logic      [SLOT_COUNT-1:0] pending_set;
+  logic      [SLOT_COUNT-1:0] pending_clear;
+  logic      [     WORDS-1:0] summary_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) poison_valid_r <= '0;
@@ -269,7 +272,7 @@ module inr_slot_owner
   end
 
   inr_ram_1r1w #(
-      .DEPTH(SLOTS),
+      .DEPTH(SLOT_COUNT),
       .WIDTH($bits(owner_t))
   ) u_owner_ram (
       .i_clk    (i_clk),
@@ -320,7 +323,7 @@ module inr_slot_owner
   // ============================================================================
 
 `ifndef SYNTHESIS
-  function automatic logic [WORDS-1:0] summary_of(input logic [SLOTS-1:0] bits);
+  function automatic logic [WORDS-1:0] summary_of(input logic [SLOT_COUNT-1:0] bits);
     logic [WORDS-1:0] summary;
     for (int word = 0; word < WORDS; word++) summary[word] = |bits[word*WORD+:WORD];
     return summary;
