@@ -112,10 +112,12 @@ mutants-draw:
 
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD   = $(abspath $(BUILD))/formal
-FORMAL_PROOFS ?= inr_fault_queue.depth4 inr_xbar.route inr_xbar.lanes inr_xbar.order \
-                 inr_xbar.delivery inr_fifo.depth4 inr_fifo.depth3 inr_fifo.depth2 \
-                 inr_fault_queue.depth2 inr_csr.axil inr_slot.free4 inr_slot.free8 \
-                 inr_slot.owner
+FORMAL_PROOFS ?= inr_fifo.depth2 inr_fifo.depth3 inr_fifo.depth4 \
+                 inr_fault_queue.depth2 inr_fault_queue.depth4 \
+                 inr_csr.axil \
+                 inr_xbar.route inr_xbar.lanes inr_xbar.order inr_xbar.delivery \
+                 inr_slot.free4 inr_slot.free8 inr_slot.owner \
+                 inr_track.decide inr_track.reach inr_track.pipe
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)

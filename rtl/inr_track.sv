@@ -5,7 +5,10 @@
 module inr_track
   import inr_pkg::*;
   import inr_pipe_pkg::*;
-(
+#(
+    // Proofs take a smaller track table. Slot numbers stay SLOT_W wide.
+    parameter int TRACK_SLOTS = SLOTS
+) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     output logic                                     o_init_done,
@@ -45,7 +48,7 @@ module inr_track
       sweep_slot_r <= '0;
     end else if (sweep_r) begin
       sweep_slot_r <= sweep_slot_r + 1'b1;
-      if (sweep_slot_r == slot_t'(SLOTS - 1)) sweep_r <= 1'b0;
+      if (sweep_slot_r == slot_t'(TRACK_SLOTS - 1)) sweep_r <= 1'b0;
     end
   end
 
@@ -199,16 +202,18 @@ module inr_track
 
   track_entry_t track_rdata;
 
+  localparam int TRACK_ADDR_W = $clog2(TRACK_SLOTS);
+
   inr_ram_1r1w #(
-      .DEPTH(SLOTS),
+      .DEPTH(TRACK_SLOTS),
       .WIDTH($bits(track_entry_t))
   ) u_track_ram (
       .i_clk    (i_clk),
       .i_rd_en  (i_pipe_valid),
-      .i_rd_addr(track_slot),
+      .i_rd_addr(TRACK_ADDR_W'(track_slot)),
       .o_rd_data(track_rdata),
       .i_wr_en  (sweep_r || (last_r.valid && last_r.track_write)),
-      .i_wr_addr(sweep_r ? sweep_slot_r : last_r.track_slot),
+      .i_wr_addr(TRACK_ADDR_W'(sweep_r ? sweep_slot_r : last_r.track_slot)),
       .i_wr_data(sweep_r ? track_entry_t'('0) : last_r.track)
   );
 
@@ -240,7 +245,7 @@ module inr_track
       last_r.valid       <= 1'b0;
       prev_ctx_write_r   <= 1'b0;
       prev_track_write_r <= 1'b0;
-      unreserved_r       <= quota_t'(SLOTS);
+      unreserved_r       <= quota_t'(TRACK_SLOTS);
     end else begin
       last_r.valid       <= decided.valid;
       prev_ctx_write_r   <= last_r.valid && last_r.ctx_write;
@@ -396,7 +401,7 @@ module inr_track
       && o_arm.slot == o_op.slot && o_arm.gen == o_op.gen);
 
   a_unreserved_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unreserved_r <= quota_t'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unreserved_r <= quota_t'(TRACK_SLOTS));
 `endif
 
 endmodule
