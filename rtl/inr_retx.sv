@@ -5,12 +5,18 @@
 module inr_retx
   import inr_pkg::*;
   import inr_retx_pkg::*;
-(
+#(
+    parameter int  SLOT_DEPTH    = SLOT_PERIOD,
+    parameter int  GROUP_DEPTH   = GROUP_PERIOD,
+    parameter type TIME_T        = time_t,
+    parameter type SLOT_ENTRY_T  = slot_entry_t,
+    parameter type GROUP_ENTRY_T = group_entry_t
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     output logic       o_init_done,
-    input  time_t      i_timeout,
-    input  time_t      i_retention,
+    input  TIME_T      i_timeout,
+    input  TIME_T      i_retention,
     input  logic       i_arm_valid,
     input  timer_arm_t i_arm,
     output logic       o_timer_valid,
@@ -19,20 +25,29 @@ module inr_retx
 );
 
   localparam int ABORT_TIMEOUTS_LOG2 = 2;
+  localparam int CLOCK_W = $bits(TIME_T);
+
+  // Each wheel compares deadlines against a clock running this far ahead of
+  // the arming clock, which arms every deadline one period plus the event
+  // latency early.
+  localparam int SLOT_LEAD = SLOT_DEPTH + EVENT_LATENCY;
+  localparam int GROUP_LEAD = GROUP_DEPTH + EVENT_LATENCY;
+
+  localparam TIME_T DELAY_LIMIT = TIME_T'(MAX_DELAY >> (TIME_W - CLOCK_W));
 
   // ============================================================================
   // Clocks
   // ============================================================================
 
-  time_t now_r;
-  time_t slot_horizon_r;
-  time_t group_horizon_r;
+  TIME_T now_r;
+  TIME_T slot_horizon_r;
+  TIME_T group_horizon_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       now_r           <= '0;
-      slot_horizon_r  <= time_t'(SLOT_LEAD);
-      group_horizon_r <= time_t'(GROUP_LEAD);
+      slot_horizon_r  <= TIME_T'(SLOT_LEAD);
+      group_horizon_r <= TIME_T'(GROUP_LEAD);
     end else begin
       now_r           <= now_r + 1'b1;
       slot_horizon_r  <= slot_horizon_r + 1'b1;
@@ -46,18 +61,18 @@ module inr_retx
 
   // Delays of 2^31 cycles or more would read as past deadlines in the serial
   // compare, so they saturate just below that.
-  function automatic time_t saturate(input time_t value);
-    return value[TIME_W-1] ? MAX_DELAY : value;
+  function automatic TIME_T saturate(input TIME_T value);
+    return value[CLOCK_W-1] ? DELAY_LIMIT : value;
   endfunction
 
-  time_t retry_delay_r;
-  time_t abort_delay_r;
-  time_t retention_delay_r;
+  TIME_T retry_delay_r;
+  TIME_T abort_delay_r;
+  TIME_T retention_delay_r;
 
   always_ff @(posedge i_clk) begin
     retry_delay_r     <= saturate(i_timeout);
     retention_delay_r <= saturate(i_retention);
-    if (|i_timeout[TIME_W-1-:ABORT_TIMEOUTS_LOG2]) abort_delay_r <= MAX_DELAY;
+    if (|i_timeout[CLOCK_W-1-:ABORT_TIMEOUTS_LOG2]) abort_delay_r <= DELAY_LIMIT;
     else abort_delay_r <= saturate(i_timeout << ABORT_TIMEOUTS_LOG2);
   end
 
@@ -67,11 +82,11 @@ module inr_retx
 
   logic         arm_valid_r;
   timer_arm_t   arm_r;
-  time_t        arm_delay_r;
-  time_t        arm_delay_nxt;
-  time_t        arm_deadline;
-  slot_entry_t  slot_arm_entry;
-  group_entry_t group_arm_entry;
+  TIME_T        arm_delay_r;
+  TIME_T        arm_delay_nxt;
+  TIME_T        arm_deadline;
+  SLOT_ENTRY_T  slot_arm_entry;
+  GROUP_ENTRY_T group_arm_entry;
 
   always_comb begin
     unique case (i_arm.kind)
@@ -121,15 +136,16 @@ module inr_retx
 
   // The deadline of a fired entry is not part of its event
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_entry_t  slot_fire_entry;
-  group_entry_t group_fire_entry;
+  SLOT_ENTRY_T  slot_fire_entry;
+  GROUP_ENTRY_T group_fire_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   inr_retx_wheel #(
-      .DEPTH  (SLOT_PERIOD),
-      .ENTRY_T(slot_entry_t),
+      .DEPTH  (SLOT_DEPTH),
+      .ENTRY_T(SLOT_ENTRY_T),
       .REARM  (1'b1),
-      .REARMS (RETRY_DEADLINES)
+      .REARMS (RETRY_DEADLINES),
+      .TIME_T (TIME_T)
   ) u_slot_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -147,10 +163,11 @@ module inr_retx
 
   // Group deadlines never re-arm, so their wheel has no re-arm RAM
   inr_retx_wheel #(
-      .DEPTH  (GROUP_PERIOD),
-      .ENTRY_T(group_entry_t),
+      .DEPTH  (GROUP_DEPTH),
+      .ENTRY_T(GROUP_ENTRY_T),
       .REARM  (1'b0),
-      .REARMS (RETRY_DEADLINES)
+      .REARMS (RETRY_DEADLINES),
+      .TIME_T (TIME_T)
   ) u_group_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -247,8 +264,8 @@ module inr_retx
 
   a_horizons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_horizon_r == now_r + time_t'(SLOT_LEAD) &&
-      group_horizon_r == now_r + time_t'(GROUP_LEAD));
+      slot_horizon_r == now_r + TIME_T'(SLOT_LEAD) &&
+      group_horizon_r == now_r + TIME_T'(GROUP_LEAD));
 
   a_group_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,12 +16,6 @@ package inr_retx_pkg;
   // Cycles from a visit's deadline compare to its event on o_timer
   localparam int EVENT_LATENCY = 2;
 
-  // Each wheel compares deadlines against a clock running this far ahead of
-  // the arming clock, which arms every deadline one period plus the event
-  // latency early.
-  localparam int SLOT_LEAD = SLOT_PERIOD + EVENT_LATENCY;
-  localparam int GROUP_LEAD = GROUP_PERIOD + EVENT_LATENCY;
-
   // Longest delay that the serial compare still places in the future
   localparam time_t MAX_DELAY = {1'b0, {(TIME_W - 1) {1'b1}}};
 

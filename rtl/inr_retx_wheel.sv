@@ -9,13 +9,14 @@ module inr_retx_wheel
     parameter  type ENTRY_T = logic,
     parameter  bit  REARM   = 1'b1,
     parameter  int  REARMS  = 3,
+    parameter  type TIME_T  = time_t,
     localparam int  ADDR_W  = $clog2(DEPTH),
     localparam int  ENTRY_W = $bits(ENTRY_T)
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
-    input  time_t               i_horizon,
-    input  time_t               i_rearm_delay,
+    input  TIME_T               i_horizon,
+    input  TIME_T               i_rearm_delay,
     input  logic                i_arm_valid,
     input  logic                i_arm_disarm,
     input  logic   [ADDR_W-1:0] i_arm_addr,
@@ -31,6 +32,7 @@ module inr_retx_wheel
   // ============================================================================
 
   localparam int ROUND_W = $clog2(REARMS + 1);
+  localparam int CLOCK_W = $bits(TIME_T);
 
   typedef logic [ROUND_W-1:0] round_t;
 
@@ -46,9 +48,9 @@ module inr_retx_wheel
   logic   [ADDR_W-1:0] read_addr_r;
   logic                read_rearmed_r;
   ENTRY_T              read_stored;
-  time_t               read_rearm_deadline;
+  TIME_T               read_rearm_deadline;
   ENTRY_T              read_entry;
-  time_t               read_slack;
+  TIME_T               read_slack;
   logic                check_valid_r;
   logic                check_valid_nxt;
   logic   [ADDR_W-1:0] check_addr_r;
@@ -66,10 +68,10 @@ module inr_retx_wheel
 
   // Without REARM the re-arm deadline has no RAM to go to
   /* verilator lint_off UNUSEDSIGNAL */
-  time_t               rearm_deadline_r;
+  TIME_T               rearm_deadline_r;
   round_t              rearm_round_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  time_t               rearm_deadline_nxt;
+  TIME_T               rearm_deadline_nxt;
 
   logic                arm_write;
   logic                visit_collide;
@@ -155,7 +157,7 @@ module inr_retx_wheel
     check_addr_r    <= read_addr_r;
     check_entry_r   <= read_entry;
     check_armed_r   <= armed_r[read_addr_r];
-    check_expired_r <= !read_slack[TIME_W-1];
+    check_expired_r <= !read_slack[CLOCK_W-1];
     check_round_r   <= read_round;
     check_last_r    <= read_round == round_t'(REARMS);
   end
@@ -237,7 +239,7 @@ module inr_retx_wheel
   if (REARM) begin : g_rearm_ram
     inr_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(ROUND_W + TIME_W)
+        .WIDTH(ROUND_W + CLOCK_W)
     ) u_rearm_ram (
         .i_clk    (i_clk),
         .i_rd_en  (1'b1),

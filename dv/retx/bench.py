@@ -4,4 +4,5 @@
 
 TOPLEVEL = "inr_retx"
 FILELISTS = ["inr_retx.f"]
+EXTRA_SOURCES = ["../formal/inr_retx_check.sv"]
 TEST_MODULES = ["test_retx"]
