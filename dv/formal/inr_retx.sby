@@ -8,12 +8,12 @@
 # unbounded.
 #
 # The window and stall tasks are bounded. PDR gave no result on the window
-# properties within five to eight minutes, at four slots with a 7-bit clock
-# and at two slots with 5- and 6-bit clocks. With two slots, two groups, a
-# 5-bit clock and a lower limit of 6, every delay is 6, 7 or 15 cycles.
-# Thirty-six steps are a reset and 35 cycles, which hold a deadline of the
-# longest delay armed in the first cycle with one period, the event latency
-# and 15 further cycles of allowance, and a whole retry chain of four
+# properties within 20 minutes at two slots with a 5-bit clock, nor within
+# five to eight minutes at four slots with a 7-bit clock. With two slots, two
+# groups, a 5-bit clock and a lower limit of 6, every delay is 6, 7 or 15
+# cycles. Thirty-six steps are a reset and 35 cycles, which hold a deadline
+# of the longest delay armed in the first cycle with one period, the event
+# latency and 15 further cycles of allowance, and a whole retry chain of four
 # timeouts armed in the first cycle. Longer sequences of deadlines are not
 # covered.
 
