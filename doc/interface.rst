@@ -435,8 +435,12 @@ The TIMEOUT, RETRIES and RETENTION registers set the retransmission timeout,
 the retry budget and the retention time, in cycles. Deadlines are checked by
 a wheel that visits every slot once per 512 cycles and every group once per
 1,024 cycles. Each deadline is armed one visit period plus the event latency
-early, so its event reaches the event pipeline no later than the nominal
-deadline and at most one visit period before it. A value of 2^31 cycles or
+early, so its event reaches the event pipeline at most one visit period before
+the nominal deadline, and no later than it while the timer's event output is
+free. Every cycle in which that output is held by the event pipeline or
+carries an event of the other wheel can delay the event by up to three more
+cycles, because the wheel steps back to the entry that could not leave. A
+value of 2^31 cycles or
 more is treated as 2^31 - 1. A retry deadline that fires is re-armed at the
 previous deadline plus the timeout in force when it fires, unless an arm or
 disarm of the same slot replaces it in that cycle. Group deadlines never
