@@ -119,7 +119,8 @@ FORMAL_PROOFS ?= inr_fifo.depth2 inr_fifo.depth3 inr_fifo.depth4 \
                  inr_slot.free4 inr_slot.free8 inr_slot.owner \
                  inr_track.decide inr_track.reach inr_track.pipe \
                  inr_retx.disarm_slot inr_retx.disarm_group inr_retx.window_slot \
-                 inr_retx.window_group inr_retx.stall_slot inr_retx.stall_group inr_retx.cover
+                 inr_retx.window_group inr_retx.stall_slot inr_retx.stall_group inr_retx.cover \
+                 inr_bank.sum
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)

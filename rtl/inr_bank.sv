@@ -6,8 +6,9 @@ module inr_bank
   import inr_pkg::*;
   import inr_bank_pkg::*;
 #(
-    parameter int BANK_ID   = 0,
-    parameter int NUM_SLOTS = SLOTS
+    parameter int BANK_ID     = 0,
+    parameter int NUM_SLOTS   = SLOTS,
+    parameter int QUEUE_DEPTH = COLLISION_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -55,6 +56,8 @@ module inr_bank
   localparam int WORDS = NUM_SLOTS * WORDS_PER_SLOT_BANK;
   localparam int WORD_INDEX_W = $clog2(WORDS);
   localparam int PENDING_W = 6;
+  localparam int BUFFER_ENTRIES = QUEUE_DEPTH + BUFFER_DEPTH - COLLISION_DEPTH;
+  localparam int BUFFER_ADDR_W = $clog2(BUFFER_ENTRIES);
 
   typedef logic [WORD_INDEX_W-1:0] word_index_t;
 
@@ -120,33 +123,33 @@ module inr_bank
   // Port stage and beat buffer
   // ============================================================================
 
-  logic                             room;
-  logic                             collide_rd_ready;
-  logic                             rd_take;
-  logic                             beat_take;
-  bank_op_t                         enter;
-  bank_op_t                         rd_op;
-  slot_t                            cmp_slot;
-  gen_t                             cmp_gen;
+  logic                               room;
+  logic                               collide_rd_ready;
+  logic                               rd_take;
+  logic                               beat_take;
+  bank_op_t                           enter;
+  bank_op_t                           rd_op;
+  slot_t                              cmp_slot;
+  gen_t                               cmp_gen;
 
-  logic          [BUFFER_DEPTH-1:0] buffer_free_r;
-  logic          [BUFFER_DEPTH-1:0] buffer_free_nxt;
-  buffer_index_t                    alloc_index_r;
-  buffer_index_t                    alloc_index_nxt;
-  logic          [BUFFER_DEPTH-1:0] buffer_back;
-  logic          [BUFFER_DEPTH-1:0] buffer_open;
-  logic          [BUFFER_DEPTH-1:0] buffer_open_taken;
-  buffer_index_t                    alloc_keep;
-  buffer_index_t                    alloc_take;
-  logic                             buffer_release;
-  buffer_index_t                    buffer_release_index;
-  logic                             drop_valid;
-  buffer_index_t                    drop_index;
-  logic                             drop_stale;
-  lanes_t                           buffer_data;
+  logic          [BUFFER_ENTRIES-1:0] buffer_free_r;
+  logic          [BUFFER_ENTRIES-1:0] buffer_free_nxt;
+  buffer_index_t                      alloc_index_r;
+  buffer_index_t                      alloc_index_nxt;
+  logic          [BUFFER_ENTRIES-1:0] buffer_back;
+  logic          [BUFFER_ENTRIES-1:0] buffer_open;
+  logic          [BUFFER_ENTRIES-1:0] buffer_open_taken;
+  buffer_index_t                      alloc_keep;
+  buffer_index_t                      alloc_take;
+  logic                               buffer_release;
+  buffer_index_t                      buffer_release_index;
+  logic                               drop_valid;
+  buffer_index_t                      drop_index;
+  logic                               drop_stale;
+  lanes_t                             buffer_data;
 
-  logic          [      STAGES-1:0] stage_valid_r;
-  bank_op_t                         stage_r              [STAGES];
+  logic          [        STAGES-1:0] stage_valid_r;
+  bank_op_t                           stage_r              [STAGES];
 
   assign o_rd_ready   = i_rst_n && collide_rd_ready;
   assign rd_take      = i_rd_valid && o_rd_ready;
@@ -204,7 +207,7 @@ module inr_bank
     buffer_open_taken = buffer_open_taken | buffer_back;
     alloc_keep = '0;
     alloc_take = '0;
-    for (int entry = BUFFER_DEPTH - 1; entry >= 0; entry--) begin
+    for (int entry = BUFFER_ENTRIES - 1; entry >= 0; entry--) begin
       if (buffer_open[entry]) alloc_keep = buffer_index_t'(entry);
       if (buffer_open_taken[entry]) alloc_take = buffer_index_t'(entry);
     end
@@ -224,15 +227,15 @@ module inr_bank
   end
 
   inr_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
+      .DEPTH(BUFFER_ENTRIES),
       .WIDTH(BEAT_DATA_W)
   ) u_buffer (
       .i_clk    (i_clk),
       .i_rd_en  (buffer_release),
-      .i_rd_addr(buffer_release_index),
+      .i_rd_addr(buffer_release_index[BUFFER_ADDR_W-1:0]),
       .o_rd_data(buffer_data),
       .i_wr_en  (beat_take),
-      .i_wr_addr(alloc_index_r),
+      .i_wr_addr(alloc_index_r[BUFFER_ADDR_W-1:0]),
       .i_wr_data(i_beat.data)
   );
 
@@ -254,7 +257,9 @@ module inr_bank
     end
   end
 
-  inr_bank_collide u_collide (
+  inr_bank_collide #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_collide (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_enter_valid (beat_take),

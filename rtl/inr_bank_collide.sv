@@ -5,7 +5,9 @@
 module inr_bank_collide
   import inr_pkg::*;
   import inr_bank_pkg::*;
-(
+#(
+    parameter int DEPTH = COLLISION_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -42,8 +44,10 @@ module inr_bank_collide
     output logic          o_drop_stale
 );
 
-  localparam int DEPTH = COLLISION_DEPTH;
   localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int INDEX_W = $clog2(DEPTH);
+
+  typedef logic [INDEX_W-1:0] queue_index_t;
 
   // Predecessor age at the priority stage whose successor issues next cycle
   localparam int EXACT_AGE = ALU_LATENCY - 1;

@@ -90,11 +90,9 @@ package inr_bank_pkg;
   // the issue stage.
   localparam int BUFFER_DEPTH = COLLISION_DEPTH + 8;
   localparam int BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
-  localparam int QUEUE_INDEX_W = $clog2(COLLISION_DEPTH);
   localparam int DELAY_W = $clog2(AGE_WRITE + 1);
 
   typedef logic [BUFFER_INDEX_W-1:0] buffer_index_t;
-  typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [STAGES-1:0] stage_set_t;
   typedef logic [LANE_IDX_W-1:0] lane_index_t;
