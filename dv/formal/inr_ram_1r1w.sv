@@ -19,7 +19,8 @@ module inr_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  logic [WIDTH-1:0] mem_r     [DEPTH];
+  // Every address has a row, so that no read leaves the array
+  logic [WIDTH-1:0] mem_r     [2**ADDR_W];
   logic [WIDTH-1:0] word_r;
   logic             defined_r;
   (* anyseq *) logic [WIDTH-1:0] free_data;
