@@ -21,8 +21,8 @@ module inr_slot_free
     input  logic       [     PORTS-1:0] i_delivered,
     output logic       [CANDIDATES-1:0] o_cand_valid,
     output slot_gen_t  [CANDIDATES-1:0] o_cand,
-    output logic                        o_free_valid,
-    output slot_free_t                  o_free
+    output logic                        o_return_valid,
+    output slot_free_t                  o_return
 );
 
   // The ring holds every slot exactly once. Positions from read_r to wait_r
@@ -157,11 +157,11 @@ module inr_slot_free
 
   assign advance = waiting && (&reached);
 
-  // Banks clear the slot's beat-valid bits on this
+  // Slot leaves the return queue
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_free_valid <= 1'b0;
-    else o_free_valid <= advance;
-    o_free <= '{slot: head.slot.slot, gen: head.slot.gen};
+    if (!i_rst_n) o_return_valid <= 1'b0;
+    else o_return_valid <= advance;
+    o_return <= '{slot: head.slot.slot, gen: head.slot.gen};
   end
 
   // ============================================================================

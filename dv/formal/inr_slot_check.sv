@@ -18,8 +18,8 @@ module inr_slot_check
     input slot_op_t                    i_op,
     input logic                        o_pipe_valid,
     input pipe_slot_t                  o_pipe,
-    input logic                        o_free_valid,
-    input slot_free_t                  o_free,
+    input logic                        return_valid,
+    input slot_free_t                  return_slot,
     input logic       [     PORTS-1:0] i_trunc_valid,
     input logic       [     PORTS-1:0] o_trunc_ready,
     input slot_evt_t  [     PORTS-1:0] i_trunc,
@@ -60,7 +60,7 @@ module inr_slot_check
     end else begin
       if (alloc) owned_r[i_op.slot] <= 1'b1;
       if (free) owned_r[i_op.slot] <= 1'b0;
-      if (o_free_valid) returning_r[o_free.slot] <= 1'b0;
+      if (return_valid) returning_r[return_slot.slot] <= 1'b0;
       if (free) returning_r[i_op.slot] <= 1'b1;
     end
   end
@@ -184,8 +184,8 @@ module inr_slot_check
 
   a_return_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_free_valid |-> int'(o_free.slot) < SLOT_COUNT && returning_r[o_free.slot])
-  else $error("inr_slot: slot %0d returned without a free", o_free.slot);
+      return_valid |-> int'(return_slot.slot) < SLOT_COUNT && returning_r[return_slot.slot])
+  else $error("inr_slot: slot %0d returned without a free", return_slot.slot);
 
   a_slots_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -194,7 +194,7 @@ module inr_slot_check
 
   a_returns_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      returning_count == int'(RING_W'(tail_r - wait_r)) + int'(o_free_valid))
+      returning_count == int'(RING_W'(tail_r - wait_r)) + int'(return_valid))
   else
     $error(
         "inr_slot: %0d slots returning, return queue holds %0d",

@@ -46,6 +46,8 @@ module inr_slot_formal
   owned_evt_t             owned_evt;
   logic                   free_valid;
   slot_free_t             free;
+  logic                   bank_free_valid;
+  slot_free_t             bank_free;
 
   inr_slot #(
       .SLOT_COUNT(SLOT_COUNT),
@@ -71,9 +73,14 @@ module inr_slot_formal
       .o_owned_evt_valid(owned_evt_valid),
       .i_owned_evt_ready(i_owned_evt_ready),
       .o_owned_evt      (owned_evt),
-      .o_free_valid     (free_valid),
-      .o_free           (free)
+      .o_free_valid     (bank_free_valid),
+      .o_free           (bank_free)
   );
+
+  // The returns are taken inside the unit, because its free output reaches
+  // the banks at the free, ahead of the return
+  assign free_valid = u_slot.return_valid;
+  assign free       = u_slot.return_slot;
 
   // ============================================================================
   // Reset

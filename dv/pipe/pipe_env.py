@@ -61,6 +61,7 @@ class PipeBench:
         self.faults = []
         self.responses = []
         self.returns = []
+        self.bank_frees = []
         self.arm_log = []
 
     def clear(self):
@@ -91,6 +92,7 @@ class PipeBench:
         self.released_count = [0] * PORTS
         self.delivered_count = [0] * PORTS
         self.detach_snapshot = {}
+        self.bank_freed = set()
         self.disarm_pending = {}
         self.merged = set()
         self.retention_armed = {}
@@ -516,7 +518,27 @@ class PipeBench:
                 self.dut_counts[name] += bit
 
         if int(dut.o_free_valid.value):
-            self.check_return(f.SLOT_FREE.unpack(value(dut.o_free)))
+            self.check_bank_free(f.SLOT_FREE.unpack(value(dut.o_free)))
+
+        returned = dut.u_slot.u_free
+        if int(returned.o_return_valid.value):
+            self.check_return(f.SLOT_FREE.unpack(value(returned.o_return)))
+
+    def check_bank_free(self, free):
+        """The banks hear of a free as soon as its sends are done, ahead of the return."""
+        slot = free["slot"]
+        operation = self.model.ops.get(slot)
+        if operation is None or not operation.detached:
+            self.error(f"slot {slot} freed in the banks while its operation holds it")
+            return
+        if operation.sends:
+            self.error(f"slot {slot} freed in the banks with {operation.sends} sends outstanding")
+        if free["gen"] != (operation.gen + 1) % m.GEN_MODULO:
+            self.error(f"slot {slot} freed in the banks with generation {free['gen']}")
+        if slot in self.bank_freed:
+            self.error(f"slot {slot} freed in the banks twice")
+        self.bank_freed.add(slot)
+        self.bank_frees.append((self.cycle, slot))
 
     def check_return(self, free):
         slot = free["slot"]
@@ -528,6 +550,9 @@ class PipeBench:
             self.error(f"slot {slot} returned with {operation.sends} sends outstanding")
         if free["gen"] != (operation.gen + 1) % m.GEN_MODULO:
             self.error(f"slot {slot} returned with generation {free['gen']}")
+        if slot not in self.bank_freed:
+            self.error(f"slot {slot} returned before the banks were told of its free")
+        self.bank_freed.discard(slot)
         snapshot = self.detach_snapshot.pop(slot)
         for port in range(PORTS):
             if self.delivered_count[port] < snapshot[port]:

@@ -349,12 +349,18 @@ async def test_slot_return_conditions(dut):
     bench.deliver_delay = (150, 150)
     bench.contribute(121, 0, 23)
     await bench.cycles(20)
+    aborted, _ = bench.slot_of(121, 0)
     bench.deliver_delay = (1, 2)
     bench.contribute(121, 0, 7, opcode=m.ABORT, elem_count=0)
     for seq in range(8):
         bench.contribute(120, seq, 6, port=seq % PORTS)
     await bench.settle()
     assert len(bench.returns) == 3
+
+    # The banks hear of the abort's free at once, not at the late return
+    freed = min(cycle for cycle, slot in bench.bank_frees if slot == aborted)
+    returned = min(cycle for cycle, slot in bench.returns if slot == aborted and cycle > freed)
+    assert returned - freed >= 100, f"slot {aborted} freed in the banks at {freed}, returned at {returned}"
 
     # The held multicasts of 2 and 3 keep their slots after release
     await bench.cycles(50)
