@@ -470,8 +470,10 @@ priority, once the slot's outstanding sends have reached zero and every
 ingress has delivered the packets that it had accepted before the release
 (16-bit released and delivered counters per ingress, compared with a snapshot
 taken at the release). A returned slot joins the ring behind the last free
-entry, and when the prefetch has room it is offered at P3 two cycles after
-``o_free`` is asserted.
+entry, and when the prefetch has room it is offered at P3 two cycles after it
+leaves the return queue. The banks do not wait for the return. They receive
+the slot's next generation on ``o_free`` one cycle after the free, so every
+word that reaches the slot after that is dropped and counted in STALE_BEATS.
 
 A contribution that opens an operation while the last free slot is being
 returned therefore gets the slot or a no-slot NACK, depending on the cycle in

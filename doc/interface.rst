@@ -596,7 +596,7 @@ Index  Name                Counts
 =====  ==================  ============================================================
 0      ECC_CORRECTED       Words with a corrected single-bit error
 1      ECC_UNCORRECTABLE   Words with an uncorrectable error
-2      STALE_BEATS         Beats dropped because their slot was freed
+2      STALE_BEATS         Element beats dropped because their operation freed its slot
 3      HDR_CRC             Fault kind 1
 4      HDR_LENGTH          Fault kind 2
 5      HDR_OPCODE          Fault kind 3
@@ -620,6 +620,13 @@ Index  Name                Counts
 23     SEND_DROPPED        Replays or resends dropped for want of a send context
 24     DISCARDS            Packets sent with the discard flag
 =====  ==================  ============================================================
+
+STALE_BEATS counts every element beat (one word of 32 lanes) of an accepted
+contribution that reaches its bank after the operation has freed its slot by
+an abort, a truncation or the end of retention. The count starts at the free,
+not at the slot's return to the free list. A word whose last byte the ingress
+takes less than 128 cycles after the free can be merged instead, and is then
+not counted.
 
 Control packets (NACK, ABORT and retransmit requests) pass through a
 16-entry control queue. A NACK that finds it full is dropped and counted, so

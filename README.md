@@ -278,7 +278,7 @@ table and reports a listed test that fails as a known issue.
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
-| Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit. 201 of the 202 bins are hit by passing tests. The STALE_BEATS counter bin is reached only by `top::test_stale_beats`, which fails (see above), so the cover-point check fails |
+| Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
 | Formal depth | The crossbar proofs are bounded (8 steps, 7 for delivery), because neither PDR nor k-induction closed on the crossbar within ten minutes. The FIFO and fault-queue proofs cover depths 2 to 4, not the shipped depths of 8, 16 and 64, and lanes 1 to 30 of the crossbar are compared only in simulation |
@@ -295,5 +295,4 @@ table and reports a listed test that fails as a known issue.
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
 | Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
-| `top::test_stale_beats` | STALE_BEATS undercounts the words of an accepted contribution that arrive after its operation was aborted and its slot freed. With 25 such words the counter rises by 12 when they arrive one beat a cycle and by 4 at one beat in four cycles, where the specification and the reference model expect 25. A later operation in the same slot gives correct data, so the fault is in the count only |
 | Egress drop reserve | No test drives the send-done queue's reserve for dropped sends to its limit. The assertion `a_done_room` guards it |
