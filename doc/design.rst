@@ -1045,29 +1045,89 @@ Formal Proofs
 -------------
 
 ``make formal`` runs each proof of the following table under its own harness
-in ``dv/formal`` with SymbiYosys. The harnesses read the unit alone at a small
-size and state each property as an immediate assertion. The same properties
-are written as concurrent SVA in a checker module that the unit's bench binds
-into the unit, so they also run with ``make test``.
+in ``dv/formal`` with SymbiYosys. The harnesses read the unit at a small size,
+set by parameters that default to the product's sizes, and state each
+property as an immediate assertion. The same properties are written as
+concurrent SVA in a checker module that the unit's bench binds into the unit,
+so they also run with ``make test``. Every RAM is read through a formal model
+of ``inr_ram_1r1w`` whose read data is free in every cycle in which the
+wrapper's rule leaves it undefined.
 
-===================  ================================================  ============  ==========
-Unit                 Properties                                        Sizes         Mode
-===================  ================================================  ============  ==========
-inr_fifo             Nothing lost, duplicated or reordered, count and  Depth 2 to 4  PDR
-                     handshake rules
-inr_csr              AXI4-Lite handshake and response rules            Full          PDR
-inr_fault_queue      Nothing lost or reordered between record and      Depth 2, 4    PDR
-                     read-out
-inr_xbar             Order and integrity from each ingress to each     Full          BMC, 8
-                     bank, bank selection, lanes 0 and 31, delivery                  (7 for
-                                                                                     delivery)
-===================  ================================================  ============  ==========
+==================  ==================================================  ====================  ==============
+Unit                Properties                                          Sizes                 Mode
+==================  ==================================================  ====================  ==============
+inr_fifo            Nothing lost, duplicated or reordered, count and    Depth 2 to 4          PDR
+                    handshake rules
+inr_csr             AXI4-Lite handshake and response rules              Full                  PDR
+inr_fault_queue     Nothing lost or reordered between record and        Depth 2, 4            PDR
+                    read-out
+inr_xbar            Order and integrity from each ingress to each       Full                  BMC, 8 (7 for
+                    bank, bank selection, lanes 0 and 31, delivery                            delivery)
+inr_slot            Allocation and candidates never take an owned or    4 and 8 slots (free   k-induction
+                    returning slot, each release returns exactly one    list), 8 slots        (4 slots),
+                    freed slot, owned plus free slots equal the slot    (owner table)         BMC, 24
+                    count, a truncation carries its slot's owner at                           (8 slots),
+                    the lookup                                                                PDR (owner)
+inr_track           A contribution is merged only into its own          Decision stage: 4     k-induction
+                    operation, from a member, once per child, into an   slots, 1 group, 4     (decision),
+                    owned slot of the current generation. Completion    ranks. Whole stage:   BMC, 12
+                    comes exactly once, with the contribution that      2 slots, 2 groups     (whole stage)
+                    sets the last child's bit
+inr_retx            A disarmed or replaced deadline never fires, and    4 slots, 2 groups,    PDR (disarm),
+                    events follow the retry chain. Each event comes     7-bit clock           BMC, 36
+                    no earlier than one period before its deadline,     (disarm). 2 slots,    (window,
+                    and no later than three cycles per busy output      2 groups, 5-bit       stall)
+                    cycle after it                                      clock
+inr_bank            No lost or doubled merge on one word. Each merge    2 slots, collision    BMC, 21
+                    adds to the sum of those before it, and an idle     queue of 2, lane 0
+                    word holds the INT32 sum of every beat taken
+inr_egress_pending  Nothing lost, duplicated or reordered, head         Depth 2, 3, one       PDR
+                    within two cycles and held, count, waiting          waiting retry
+                    retries and their limit
+inr_egress_ctx      Sequence of states, one send-done per bind that     Full                  PDR
+                    names the request, held to its acknowledgement
+inr_egress_done_    Nothing lost, duplicated or reordered over both     Depth 2, 4            PDR
+queue               write ports
+inr_egress, ports   Every request bound, queued or dropped once, bind   Two waiting retries   k-induction
+modelled            to one free context with the pending head first,                          (bookkeeping),
+                    requests conserved against send-dones, and one                            BMC, 10
+                    marked request in exactly one place until its                             (marked
+                    single send-done                                                          request)
+==================  ==================================================  ====================  ==============
 
-The crossbar proofs are bounded. Eight steps are a reset and seven cycles of
-traffic, enough for a watched beat to reach its bank behind full ingress and
-bank queues, for every queue pointer to wrap and for every round-robin
-pointer to take each value. Neither PDR nor k-induction closed on the
-crossbar within ten minutes.
+A bounded proof covers the behaviour that its depth reaches, as follows.
+Note that Yosys checks a clocked assertion one step late, so a depth of n
+checks n - 1 cycles.
+
+- inr_xbar, 8 steps: a reset and seven cycles of traffic, enough for a
+  watched beat to reach its bank behind full ingress and bank queues, for
+  every queue pointer to wrap and for every round-robin pointer to take each
+  value. Neither PDR nor k-induction closed within ten minutes.
+- inr_slot at 8 slots, 24 steps: the reset, the eight-cycle sweep and 15
+  cycles of traffic. Eight slots is the smallest size at which the six-entry
+  prefetch fills, and the earliest reallocation of a returned slot comes at
+  step 22. Longer sequences rest on the unbounded proof at 4 slots.
+- inr_track, 12 steps: a reset, the sweep and nine cycles of back-to-back
+  events, so that the first six events reach write-back through every bypass
+  and a window move reopens an entry. The decision logic alone is proved
+  unbounded.
+- inr_retx, 36 steps: with a 5-bit clock every delay is 6, 7 or 15 cycles,
+  so the longest deadline armed in the first cycle, one period, the event
+  latency and a whole retry chain of four timeouts fit. PDR found no result
+  in 20 minutes.
+- inr_bank, 21 steps: a merge takes 13 cycles from its handshake to its
+  write, so a first merge and a second merge to the same word up to seven
+  cycles later, forwarded from the priority stage or the collision queue or
+  reading the word after the write, reach the ALU within the bound. The
+  harness replaces lane 0 of the ALU by an INT32 adder of the same latency,
+  because the FP32 adder made the proof far too slow.
+- inr_egress, 10 steps: a request bound at once is reported by step 7.
+  Requests that wait or are dropped are covered by the k-induction proof of
+  the bookkeeping and the unit proofs.
+
+The egress proofs replace the four ports with a model that keeps the real
+send contexts and takes its timing choices freely, so it allows more orders
+than the ports can produce.
 
 Code Coverage
 -------------
