@@ -1154,7 +1154,6 @@ Macro models in ``rtl/macros``             Synthesis takes the macros as black b
 Blocks under ifndef SYNTHESIS              Assertion-only code
 tile_area, smallest_kind, row_mask,        Constant functions, evaluated only at elaboration
 secded_column, flag_bit_crc, crc_matrix
-beats_of in inr_pkg                        No module calls it
 Default arm of identity()                  Operator code 3 is refused before it reaches a bank
 Default arm of the egress context state    The state register holds only the five defined codes
 Default opcode arm of inr_track_decide     The ingress drops every opcode outside 1 to 5

@@ -477,11 +477,6 @@ package inr_pkg;
     endcase
   endfunction
 
-  // Payload beats of an operation in the accumulation type
-  function automatic logic [BEAT_IDX_W:0] beats_of(input elem_count_t count);
-    return (BEAT_IDX_W + 1)'((count + elem_count_t'(LANES - 1)) >> LANE_IDX_W);
-  endfunction
-
   // ============================================================================
   // Header CRC
   // ============================================================================
