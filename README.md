@@ -206,11 +206,15 @@ AXI4-Stream and AXI4-Lite handshake rules to every port of `inr_top`. `make
 lint` runs Verilator `-Wall` and slang on the full design and on every unit,
 with the waivers in `rtl/inr_lint.vlt`, and `make elab` checks the whole
 design in Yosys for latches, combinational loops, undriven and multiply
-driven nets. `make formal` runs the SymbiYosys proofs of `dv/formal` (inr_fifo,
-the AXI4-Lite slave of inr_csr and inr_fault_queue unbounded, inr_xbar
-bounded at 8 steps), listed with their depths in the test plan of
-`doc/design.rst`. Each property is also a concurrent assertion in a checker
-that the unit's bench binds into the unit. `make mutants` applies each row of
+driven nets. `make formal` runs 32 SymbiYosys proofs of `dv/formal` at small
+sizes: ordering in inr_fifo, inr_fault_queue, the crossbar and the egress's
+pending-send and send-done queues, the AXI4-Lite rules of inr_csr, exclusive
+slot ownership in inr_slot, exactly-once acceptance and completion in
+inr_track, no lost update in the bank, deadline progress in inr_retx, and one
+send-done for every send request in inr_egress. Each is listed with its
+sizes, its mode and, for a bounded proof, its depth and the reason for it in
+the test plan of `doc/design.rst`. Each property is also a concurrent
+assertion in a checker that the unit's bench binds into the unit. `make mutants` applies each row of
 `dv/mutants/mutants.tsv` (33 deliberate test bugs) to a copy of the tree,
 seeded from its bench's build, and runs its named test. Row m04 left the
 table because its line moved into the ALU package. In the last run, 32 of the 33
@@ -281,8 +285,8 @@ table and reports a listed test that fails as a known issue.
 | Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
-| Formal depth | The crossbar proofs are bounded (8 steps, 7 for delivery), because neither PDR nor k-induction closed on the crossbar within ten minutes. The FIFO and fault-queue proofs cover depths 2 to 4, not the shipped depths of 8, 16 and 64, and lanes 1 to 30 of the crossbar are compared only in simulation |
-| Formal scope | Slot ownership, exactly-once acceptance and completion, no lost update in the bank, progress of the deadline wheels and the egress pending-send queue have no proof yet. The units size from package constants, and the bank's smallest RAM is built from macros, so these need size parameters first. The RTL's own concurrent assertions are not read by the proofs, because read_slang rejects the unguarded `\|=>` in inr_fifo |
+| Formal depth | Nine proofs are bounded: the crossbar at 8 steps (7 for delivery), inr_slot at 8 slots (24), the whole track stage (12), the deadline windows of inr_retx (36), the bank (21) and the egress's marked request (10), because PDR and k-induction did not close on them within ten to twenty minutes. Yosys checks a clocked assertion one step late, so each depth checks one cycle less. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
+| Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications |
 | Poisoned words' flags | The bank bench compares no flags on poisoned final events or read-backs, so the narrowing flags of a poisoned word are not checked there |
 | FP8 flag references | The bank and ALU benches take FP8 rounding from ml-dtypes in both of their references, so a fault shared with ml-dtypes would not be caught |
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
@@ -295,4 +299,5 @@ table and reports a listed test that fails as a known issue.
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
 | Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
-| Egress drop reserve | No test drives the send-done queue's reserve for dropped sends to its limit. The assertion `a_done_room` guards it |
+| Egress drop reserve | No test drives the send-done queue's reserve for dropped sends to its limit, and the assertion `a_done_room` guards it. The reserve is 4 entries, while up to six events can be in the event pipeline when a send-done appears. If all six became dropped replays or resends before the pipeline took a send-done, the queue would overflow. This follows from reading the design and was not shown to be reachable |
+| Read-back priority in the bank | A read-back wins the bank's issue choice over a merge waiting in the collision queue, so a steady stream of read-backs to one bank would hold such a merge back. The egress's read-backs are bounded by its eight send contexts, and no test or proof shows how long a merge can wait |
