@@ -206,7 +206,7 @@ AXI4-Stream and AXI4-Lite handshake rules to every port of `inr_top`. `make
 lint` runs Verilator `-Wall` and slang on the full design and on every unit,
 with the waivers in `rtl/inr_lint.vlt`, and `make elab` checks the whole
 design in Yosys for latches, combinational loops, undriven and multiply
-driven nets. `make formal` runs 32 SymbiYosys proofs of `dv/formal` at small
+driven nets. `make formal` runs 31 SymbiYosys tasks (29 proofs and two cover runs) of `dv/formal` at small
 sizes: ordering in inr_fifo, inr_fault_queue, the crossbar and the egress's
 pending-send and send-done queues, the AXI4-Lite rules of inr_csr, exclusive
 slot ownership in inr_slot, exactly-once acceptance and completion in
@@ -285,7 +285,7 @@ table and reports a listed test that fails as a known issue.
 | Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
-| Formal depth | Nine proofs are bounded: the crossbar at 8 steps (7 for delivery), inr_slot at 8 slots (24), the whole track stage (12), the deadline windows of inr_retx (36), the bank (21) and the egress's marked request (10), because PDR and k-induction did not close on them within ten to twenty minutes. Yosys checks a clocked assertion one step late, so each depth checks one cycle less. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
+| Formal depth | Twelve proofs are bounded: the four crossbar proofs at 8 steps (7 for delivery), inr_slot at 8 slots (24), the whole track stage (12), the four window and stall proofs of inr_retx (36), the bank (21) and the egress's marked request (10), because PDR and k-induction did not close on them within ten to twenty minutes. Yosys checks a clocked assertion one step late, so each depth checks one cycle less. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
 | Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications |
 | Poisoned words' flags | The bank bench compares no flags on poisoned final events or read-backs, so the narrowing flags of a poisoned word are not checked there |
 | FP8 flag references | The bank and ALU benches take FP8 rounding from ml-dtypes in both of their references, so a fault shared with ml-dtypes would not be caught |
