@@ -151,10 +151,11 @@ Units synthesized alone have 30% of the clock as input and output delay.
 resizer buffer high-fanout nets by fanout alone (the flow would add these
 buffers at placement), so the cell counts below include those buffers and the
 slack is that of the buffered netlist, with no wire load. The slack before
-buffering is printed as well. inr_bank, inr_alu and inr_egress were measured
-on this release and the other units on earlier trees. Of those, inr_slot
-gained the owner table's hold and bypass registers on this release and was
-not synthesized again.
+buffering is printed as well. inr_bank, inr_alu, inr_egress and inr_csr were
+measured on this release and the other units on earlier trees. Of those,
+inr_slot gained the owner table's hold and bypass registers and the early
+free to the banks on this release, and inr_retx parameters for its proofs,
+and neither was synthesized again.
 
 | Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Setup slack before buffering | Setup slack |
 |---|---|---|---|---|
@@ -166,7 +167,7 @@ not synthesized again.
 | inr_fault | 24,193 | 0 | +332.6 ps | +286.0 ps |
 | inr_track, 512 slots | 24,825 | 8 | +361.2 ps | +340.3 ps |
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
-| inr_csr | 2,861 | 0 | +922.2 ps | +949.4 ps |
+| inr_csr | 3,077 | 0 | +934.7 ps | +954.2 ps |
 | inr_alu, 4 lanes | 13,866 | 0 | +210.3 ps | +108.1 ps |
 | inr_egress | 503,120 | 15 | +303.1 ps | +308.1 ps |
 
@@ -266,6 +267,21 @@ extracted parasitics.
 | inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps | pass |
 
 The other units were not laid out on this release (see known issues).
+
+`make xstart NETLIST=... UNIT=...` compiles a synthesized netlist in Icarus
+with the platform's cell models and the project's macro models, so that every
+flop and memory starts at X, holds reset for one cycle with every input at 0,
+and then fails naming every control output that is X or Z (for inr_top every
+TVALID and TREADY, the AXI4-Lite ready, valid and response outputs and the
+interrupt). `make netlist-test NETLIST=...` runs one top-level test
+(`test_root_reduction` unless TESTCASE is given) on the netlist in Icarus,
+because the Verilator front end would need more memory than the machine has
+for the full netlist. Both were checked on unit netlists only. On the
+inr_csr netlist, `make xstart UNIT=inr_csr` found BRESP and RRESP unknown
+after reset, which led to their reset, and passes since. It fails when reset
+is held for no cycle. `make netlist-test` passed csr and fault unit tests on
+those units' netlists and failed on a netlist with every AND2 changed to an
+OR2. Neither target has run on an inr_top netlist (see known issues).
 `make model` ran both Murphi models to completion on an earlier release, with
 the figures in `model/README.rst`.
 
@@ -279,6 +295,7 @@ table and reports a listed test that fails as a known issue.
 |---|---|
 | Full-design timing | The full design has not been synthesized on this release's tree or the one before it. The previous release's attempt was stopped by the memory limit of a shared machine after 70 minutes, and on this release the machine was shared with unit syntheses and layouts throughout. The netlist of an older tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then the bank, the egress and the ALU have changed, and each passes alone after buffering, but paths between units, such as the ALU's narrowing-flag output into the bank, are timed only in a full-design run |
 | Layout | Only inr_fault and inr_csr are routed on this release (see the layout table). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` on this release, at the shared 40% utilization, stopped in global routing with congestion (GRT-0116) around its 32 macros. The other units have not been laid out |
+| Netlist simulation | No inr_top netlist exists of this tree (see full-design timing), so `make netlist-test` and `make xstart UNIT=inr_top` have not run on it. From the unit netlists, Icarus needs about 15 to 22 GB to compile inr_top and one to three hours for the test, so the machine must be otherwise idle |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
