@@ -77,8 +77,13 @@ module inr_fifo #(
     a_count_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
   end
+
+  // Written with $past instead of an implication, so the proofs can read the
+  // unit with this assertion in place
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n && o_valid && !i_ready
+  ) -> o_valid && o_data == $past(
       o_data
   ));
 

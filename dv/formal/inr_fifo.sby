@@ -14,14 +14,9 @@ mode prove
 abc pdr
 
 [script]
-# The unit is read alone and without its own assertions, whose implications
-# read_slang rejects, and the harness read next instantiates it
-depth2: read_slang --ignore-assertions -G DEPTH=2 --top inr_fifo inr_fifo.sv
-depth3: read_slang --ignore-assertions -G DEPTH=3 --top inr_fifo inr_fifo.sv
-depth4: read_slang --ignore-assertions -G DEPTH=4 --top inr_fifo inr_fifo.sv
-depth2: read_slang -G DEPTH=2 --top inr_fifo_formal inr_fifo_formal.sv
-depth3: read_slang -G DEPTH=3 --top inr_fifo_formal inr_fifo_formal.sv
-depth4: read_slang -G DEPTH=4 --top inr_fifo_formal inr_fifo_formal.sv
+depth2: read_slang -G DEPTH=2 --top inr_fifo_formal inr_fifo.sv inr_fifo_formal.sv
+depth3: read_slang -G DEPTH=3 --top inr_fifo_formal inr_fifo.sv inr_fifo_formal.sv
+depth4: read_slang -G DEPTH=4 --top inr_fifo_formal inr_fifo.sv inr_fifo_formal.sv
 prep -top inr_fifo_formal
 
 [files]

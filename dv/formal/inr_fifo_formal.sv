@@ -21,9 +21,10 @@ module inr_fifo_formal #(
   logic [ DATA_W-1:0] o_data;
   logic [COUNT_W-1:0] o_count;
 
-  // The unit is read on its own with the same DEPTH, because its embedded
-  // assertions use implication and have to be left out of the proof
-  inr_fifo u_fifo (
+  inr_fifo #(
+      .DEPTH(DEPTH),
+      .T    (logic [DATA_W-1:0])
+  ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
