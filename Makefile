@@ -61,9 +61,9 @@ elab:
 # ------------------------------------------------------------------------------
 
 # COVERAGE=1 builds with line coverage in a folder of its own and keeps each
-# test's coverage data there for make coverage-report. It is not exported,
-# because cocotb takes COVERAGE in the environment as a request for Python
-# code coverage.
+# test's coverage data there for make coverage-report, and the mutants then
+# reuse that build. It is not exported, because cocotb takes COVERAGE in the
+# environment as a request for Python code coverage.
 SIM_BUILD := $(BUILD)/$(if $(filter 1,$(COVERAGE)),cov,sim)
 unexport COVERAGE
 
@@ -100,8 +100,12 @@ coverage-report:
 
 MUTANT_UNITS ?= alu bank csr ctx egress fault ingress slot track xbar retx
 
+# A mutant of a coverage build is built with coverage too, or none of the
+# reused objects match. The baselines rerun their tests in the reused run
+# folders, so the coverage report is taken before the mutants.
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --reuse-build $(BUILD)/sim --build $(BUILD)/mutants
+	$(if $(filter 1,$(COVERAGE)),INR_COVERAGE_BUILD=1) $(PYTHON) dv/mutants/run.py --jobs $(JOBS) \
+	  --reuse-build $(SIM_BUILD) --build $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed 11 $(MUTANT_UNITS)

@@ -11,7 +11,11 @@ control file among the extra sources opens the signals that the tests reach).
 
 With --coverage every build adds Verilator line coverage, and every test
 writes its coverage data (coverage.dat) and the cover points of the
-top-level environment (cover_points.xml) into its own run folder.
+top-level environment (cover_points.xml) into its own run folder. A test
+listed in the README's known issues then runs in a simulator of its own, so
+that its failure does not take the other tests' data out of the figures.
+INR_COVERAGE_BUILD=1 adds the coverage to the builds alone, for runs that
+reuse a coverage build without collecting its data.
 """
 
 import argparse
@@ -49,9 +53,12 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 
-# Line coverage, which in Verilator 5 also records the if/else and ?: branches
+# Line coverage, which in Verilator 5 also records the if/else and ?: branches.
+# Toggle coverage is left out, because on the 1,024-bit buses it doubles the
+# build and triples the run of a bench, and no figure uses it.
 COVERAGE_ARGS = ["--coverage-line"]
 COVERAGE_FILE = "coverage.dat"
+COVERAGE_BUILD_ENV = "INR_COVERAGE_BUILD"
 COVER_POINTS_FILE = "cover_points.xml"
 
 # Scheduling order: long work first, so the top-level tests start early
@@ -365,9 +372,10 @@ class Scheduler:
 
 class BenchRun:
     def __init__(self, name, testcase, seed, build_root, listed, jobs, log, rebuild=True,
-                 coverage=False):
+                 coverage=False, instrument=False):
         self.name = name
         self.coverage = coverage
+        self.instrument = coverage or instrument
         self.testcase = testcase
         self.seed = seed
         self.listed = listed
@@ -397,7 +405,15 @@ class BenchRun:
                       for test in module_tests(self.name, [module])
                       if wanted is None or test in wanted]
             return sorted(shards, key=lambda shard: -limits.get(shard[1], 0.0))
-        return [(list(self.bench.TEST_MODULES), self.testcase)]
+
+        modules = list(self.bench.TEST_MODULES)
+        if self.coverage:
+            tests = expected_tests(self.bench, self.name, self.testcase)
+            alone = [test for test in tests if (self.name, test) in self.listed]
+            rest = [test for test in tests if test not in alone]
+            if alone:
+                return ([(modules, ",".join(rest))] if rest else []) + [(modules, test) for test in alone]
+        return [(modules, self.testcase)]
 
     def build(self, scheduler):
         self.start = time.monotonic()
@@ -419,7 +435,7 @@ class BenchRun:
                 hdl_toplevel=self.bench.TOPLEVEL,
                 parameters=getattr(self.bench, "PARAMETERS", {}),
                 build_args=(VERILATOR_ARGS + getattr(self.bench, "BUILD_ARGS", [])
-                            + (COVERAGE_ARGS if self.coverage else [])),
+                            + (COVERAGE_ARGS if self.instrument else [])),
                 build_dir=self.build_dir,
                 always=True,
                 log_file=self.build_dir / "build.log",
@@ -597,7 +613,8 @@ def main():
     started = time.monotonic()
     scheduler = Scheduler(args.jobs, Path(args.build))
     runs = [BenchRun(name, args.testcase, args.seed, Path(args.build), listed, args.jobs, log,
-                     rebuild=not args.no_rebuild, coverage=args.coverage)
+                     rebuild=not args.no_rebuild, coverage=args.coverage,
+                     instrument=os.environ.get(COVERAGE_BUILD_ENV) == "1")
             for name in names]
     for run in runs:
         scheduler.submit(BUILD_PRIORITY.get(run.name, 1), run.build, scheduler)

@@ -298,6 +298,12 @@ def main():
         absent = [bench for bench in benches if bench not in ran]
         if absent:
             raise ParseError(f"no test run of bench {', '.join(absent)}")
+
+        # Without a passing run, the points that only this bench reaches
+        # would drop out of the totals instead of counting as not hit
+        empty = [bench for bench in benches if bench not in found]
+        if empty:
+            raise ParseError(f"no passing test run of bench {', '.join(empty)}")
         points = {}
         for files in found.values():
             for path in files:

@@ -83,7 +83,7 @@ below.
 The test command is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage-report formal mutants COVERAGE=1
 ```
 
 `.ci/run` installs the Python packages of `dv/requirements.txt` into a private
