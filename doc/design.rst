@@ -1135,12 +1135,17 @@ Code Coverage
 ``make coverage`` builds every bench with Verilator line coverage, runs every
 test and merges the data of the passing tests by place in the source over
 all instances. A failing test is left out and named, because it shows that
-code ran but not that it worked. Verilator 5.052 types each point as a line
+code ran but not that it worked. CI runs the tests once on coverage builds
+(``make test COVERAGE=1``), reads the figures and the cover points from that
+run with ``make coverage-report``, and lets the mutants reuse those builds. A
+test listed as a known issue runs in a simulator of its own in coverage mode,
+so that only its own run is left out. Verilator 5.052 types each point as a line
 point (procedural block entries, case items and some if arms) or a branch point (if and else arms,
 including the else of an if that has none, and both arms of each
 conditional operator). The target is 90% of line points and 90% of branch
 points over every file in ``rtl``, and ``make coverage`` fails below it, on a
-data line it cannot parse, or when a bench did not run.
+data line it cannot parse, or when a bench did not run or has no passing
+run.
 
 Code is excluded only when it is not built into the netlist or cannot be
 reached in the design. Each exclusion is listed with its reason in
