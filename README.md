@@ -231,15 +231,18 @@ equivalent by eqy). A run limited to two cores (`taskset
 -c 0,1`, two jobs) took 59.8 minutes on an earlier release, on a machine
 shared with other jobs, and was not repeated.
 
-`make coverage` builds every bench with Verilator line coverage, runs every
-test and merges the data of the passing tests. On this release's RTL it ran
-214 tests (all passed) in 1,898 s on three jobs of a shared machine, and gave
-the figures by unit in the following table. Line and branch points are
-defined, and the exclusions listed with their reasons, in the test plan of
-`doc/design.rst` and in `dv/coverage/exclusions.txt`. The test plan's cover
-points are not all hit (see known issues), so the target as a whole fails.
+CI takes coverage from its own test run: `make test COVERAGE=1` builds every
+bench with Verilator line coverage, and `make coverage-report` merges the
+data of the passing tests and the test plan's cover points of the passing
+top-level tests. It fails below 90% of line or branch points, on a bin not
+hit, or on a report it cannot read. In the CI run below it gave the figures
+by unit in the following table, and every one of the 202 cover-point bins
+was hit. Line and branch points are defined, and the exclusions listed with
+their reasons, in the test plan of `doc/design.rst` and in
+`dv/coverage/exclusions.txt`. `make coverage` runs the same check in a build
+folder of its own.
 
-| Unit in `make coverage` | Line points hit | Branch points hit |
+| Unit in `make coverage-report` | Line points hit | Branch points hit |
 |---|---|---|
 | inr_alu | 60 of 64 (93.8%) | 46 of 46 (100.0%) |
 | inr_bank | 96 of 96 (100.0%) | 99 of 100 (99.0%) |
@@ -247,13 +250,13 @@ points are not all hit (see known issues), so the target as a whole fails.
 | inr_xbar | 7 of 7 (100.0%) | 6 of 6 (100.0%) |
 | inr_egress | 142 of 142 (100.0%) | 230 of 230 (100.0%) |
 | inr_ctx | 32 of 32 (100.0%) | 36 of 36 (100.0%) |
-| inr_slot | 48 of 48 (100.0%) | 82 of 82 (100.0%) |
+| inr_slot | 45 of 45 (100.0%) | 88 of 88 (100.0%) |
 | inr_track | 106 of 107 (99.1%) | 154 of 158 (97.5%) |
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
 | inr_fault | 19 of 19 (100.0%) | 28 of 28 (100.0%) |
-| inr_csr | 55 of 55 (100.0%) | 58 of 58 (100.0%) |
+| inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
 | shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
-| whole design | 699 of 707 (98.9%) | 931 of 938 (99.3%) |
+| whole design | 699 of 707 (98.9%) | 939 of 946 (99.3%) |
 
 `make pnr`, which is outside the per-landing CI, routed inr_fault, inr_csr
 and inr_ctx on this release's RTL of those units, and `make layout-table
@@ -304,7 +307,6 @@ table and reports a listed test that fails as a known issue.
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
-| Cover points | `make coverage` merges the test plan's cover points over the passing top-level tests and fails while any bin is not hit |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
 | Formal depth | Twelve proofs are bounded: the four crossbar proofs at 8 steps (7 for delivery), inr_slot at 8 slots (24), the whole track stage (12), the four window and stall proofs of inr_retx (36), the bank (21) and the egress's marked request (10), because PDR and k-induction did not close on them within ten to twenty minutes. Yosys checks a clocked assertion one step late, so each depth checks one cycle less. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
