@@ -221,15 +221,15 @@ table because its line moved into the ALU package. In the last run, 32 of the 33
 were killed and m05 was proved equivalent by eqy, with the outcome of each
 row recorded in the table.
 
-`.ci/run` runs `make elab` beside lint and the tests, then `make formal` and
-`make mutants`. On a clean clone of this release's RTL and tests, with an
-empty HOME, on an 8-core machine shared with a coverage run, a unit synthesis
-and a layout, it took 1,387 s: `make lint` 54 s, `make elab` 231 s (in
-parallel), `make test` 933 s (214 tests passed, none failed), `make formal`
-59 s (10 proofs passed) and `make mutants` 310 s (32 of 33 killed, m05 proved
-equivalent by eqy). A run limited to two cores (`taskset
--c 0,1`, two jobs) took 59.8 minutes on an earlier release, on a machine
-shared with other jobs, and was not repeated.
+`.ci/run` runs `make elab` beside lint and the tests, then the coverage
+report, `make formal` and `make mutants`, all on the coverage builds. On a
+clean clone of this release's RTL and tests, with an empty HOME, on an 8-core
+machine shared with a layout on six of its cores, it took 1,618 s: `make
+lint` 53 s, `make elab` 183 s (in parallel), `make test` 904 s (217 tests and
+model tests passed, none failed), `make coverage-report` 5 s, `make formal`
+459 s (31 tasks passed) and `make mutants` 166 s (32 of 33 killed, m05 proved
+equivalent by eqy). A run limited to two cores (`taskset -c 0,1`, two jobs)
+took 59.8 minutes on an earlier release, on a machine shared with other jobs.
 
 CI takes coverage from its own test run: `make test COVERAGE=1` builds every
 bench with Verilator line coverage, and `make coverage-report` merges the
