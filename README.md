@@ -225,7 +225,7 @@ row recorded in the table.
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this release's RTL and tests, with an empty HOME, on an 8-core
 machine shared with a layout on six of its cores, it took 1,618 s: `make
-lint` 53 s, `make elab` 183 s (in parallel), `make test` 904 s (217 tests and
+lint` 53 s, `make elab` 183 s (in parallel), `make test` 904 s (217 bench tests and 75
 model tests passed, none failed), `make coverage-report` 5 s, `make formal`
 459 s (31 tasks passed) and `make mutants` 166 s (32 of 33 killed, m05 proved
 equivalent by eqy). A run limited to two cores (`taskset -c 0,1`, two jobs)
