@@ -1095,35 +1095,9 @@ modelled            to one free context with the pending head first,            
                     single send-done                                                          request)
 ==================  ==================================================  ====================  ==============
 
-A bounded proof covers the behaviour that its depth reaches, as follows.
-Note that Yosys checks a clocked assertion one step late, so a depth of n
-checks n - 1 cycles.
-
-- inr_xbar, 8 steps: a reset and seven cycles of traffic, enough for a
-  watched beat to reach its bank behind full ingress and bank queues, for
-  every queue pointer to wrap and for every round-robin pointer to take each
-  value. Neither PDR nor k-induction closed within ten minutes.
-- inr_slot at 8 slots, 24 steps: the reset, the eight-cycle sweep and 15
-  cycles of traffic. Eight slots is the smallest size at which the six-entry
-  prefetch fills, and the earliest reallocation of a returned slot comes at
-  step 22. Longer sequences rest on the unbounded proof at 4 slots.
-- inr_track, 12 steps: a reset, the sweep and nine cycles of back-to-back
-  events, so that the first six events reach write-back through every bypass
-  and a window move reopens an entry. The decision logic alone is proved
-  unbounded.
-- inr_retx, 36 steps: with a 5-bit clock every delay is 6, 7 or 15 cycles,
-  so the longest deadline armed in the first cycle, one period, the event
-  latency and a whole retry chain of four timeouts fit. PDR found no result
-  in 20 minutes.
-- inr_bank, 21 steps: a merge takes 13 cycles from its handshake to its
-  write, so a first merge and a second merge to the same word up to seven
-  cycles later, forwarded from the priority stage or the collision queue or
-  reading the word after the write, reach the ALU within the bound. The
-  harness replaces lane 0 of the ALU by an INT32 adder of the same latency,
-  because the FP32 adder made the proof far too slow.
-- inr_egress, 10 steps: a request bound at once is reported by step 7.
-  Requests that wait or are dropped are covered by the k-induction proof of
-  the bookkeeping and the unit proofs.
+The README gives the reason why each bounded depth covers the behaviour it
+checks. Note that Yosys checks a clocked assertion one step late, so a depth
+of n checks n - 1 cycles.
 
 The egress proofs replace the four ports with a model that keeps the real
 send contexts and takes its timing choices freely, so it allows more orders

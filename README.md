@@ -214,7 +214,20 @@ inr_track, no lost update in the bank, deadline progress in inr_retx, and one
 send-done for every send request in inr_egress. Each is listed with its
 sizes, its mode and, for a bounded proof, its depth and the reason for it in
 the test plan of `doc/design.rst`. Each property is also a concurrent
-assertion in a checker that the unit's bench binds into the unit. `make mutants` applies each row of
+assertion in a checker that the unit's bench binds into the unit. The
+bounded proofs, and why each depth covers what it checks, are listed in the
+following table. Yosys checks a clocked assertion one step late, so a depth
+of n checks n - 1 cycles.
+
+| Bounded proof in `make formal` | Depth | Why the depth covers the behaviour |
+|---|---|---|
+| inr_xbar route, lanes, order | 8 | A reset and seven cycles of traffic take a watched beat to its bank behind full ingress and bank queues, wrap every queue pointer and take every round-robin pointer through each value |
+| inr_xbar delivery | 7 | The same, one cycle shorter, because delivery is checked at the bank's handshake |
+| inr_slot free list, 8 slots | 24 | The reset, the eight-cycle sweep and 15 cycles of traffic. Eight slots is the smallest size at which the six-entry prefetch fills, and a returned slot is first allocated again at step 22. Longer sequences rest on the unbounded proof at 4 slots |
+| inr_track, whole stage | 12 | A reset, the sweep and nine cycles of back-to-back events, so that the first six events reach write-back through every bypass and a window move reopens an entry. The decision logic alone is proved unbounded |
+| inr_retx window and stall, slot and group | 36 | With a 5-bit clock every delay is 6, 7 or 15 cycles, so the longest deadline armed in the first cycle, one visit period, the event latency and a whole retry chain of four timeouts fit |
+| inr_bank | 21 | A merge takes 13 cycles from its handshake to its write, so a first merge and a second merge to the same word up to seven cycles later, forwarded from the priority stage or the collision queue or reading the word after the write, reach the ALU. Lane 0 of the ALU is an INT32 adder of the same latency in the harness |
+| inr_egress, marked request | 10 | A request bound at once is reported by step 7. Requests that wait or are dropped rest on the k-induction proof of the bookkeeping and the unit proofs | `make mutants` applies each row of
 `dv/mutants/mutants.tsv` (33 deliberate test bugs) to a copy of the tree,
 seeded from its bench's build, and runs its named test. Row m04 left the
 table because its line moved into the ALU package. In the last run, 32 of the 33
