@@ -300,10 +300,12 @@ async def test_faults_and_counters(dut):
     inr = Inr(dut)
     await inr.start(irq=False)
 
-    # Root, below the root, without quota, and one holding the rest of the pool
+    # Root, below the root, without quota, below the root again for the words
+    # that reach a freed slot, and one holding the rest of the pool
     await inr.group_create(gid=800, children=mask_of([2, 18]), root=True, quota=4)
     await inr.group_create(gid=801, children=mask_of([3, 19]), parent_port=62, root=False, quota=4, rank=5)
     await inr.group_create(gid=802, children=mask_of([4]), root=True, quota=0)
+    await inr.group_create(gid=805, children=mask_of([3, 19]), parent_port=62, root=False, quota=2, rank=5)
     await inr.group_create(gid=803, children=mask_of([5]), root=True, quota=inr.model.unreserved())
 
     await interrupt_enable_and_clear(inr)
@@ -311,12 +313,11 @@ async def test_faults_and_counters(dut):
     await operation_faults(inr)
     await memory_faults(inr)
     await dropped_sends(inr)
+    await stalled_across_abort(inr, 805, 0, [3, 19], 1.0)
     await inr.finish()
 
-    # STALE_BEATS is checked here as well, with its stimulus in test_stale_beats
     for index in range(COUNTERS):
-        if index != Counter.STALE_BEATS:
-            assert inr.model.counters[index] > 0, f"no stimulus for counter {Counter(index).name}"
+        assert inr.model.counters[index] > 0, f"no stimulus for counter {Counter(index).name}"
     await queue_overflow(inr)
 
     # Abort deadline, with short timers after a reset
