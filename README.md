@@ -222,7 +222,7 @@ of n checks n - 1 cycles.
 | Bounded proof in `make formal` | Depth | Why the depth covers the behaviour |
 |---|---|---|
 | inr_xbar route, lanes, order | 8 | A reset and seven cycles of traffic take a watched beat to its bank behind full ingress and bank queues, wrap every queue pointer and take every round-robin pointer through each value |
-| inr_xbar delivery | 7 | The same traffic one cycle shorter, because the beat count makes each further step several times slower. A watched beat still reaches its bank behind full queues |
+| inr_xbar delivery | 7 | The same traffic one cycle shorter, because the beat count makes each further step several times slower. Longer sequences are not covered |
 | inr_slot free list, 8 slots | 24 | The reset, the eight-cycle sweep and 15 cycles of traffic. Eight slots is the smallest size at which the six-entry prefetch fills, and a returned slot is first allocated again at step 22. Longer sequences rest on the unbounded proof at 4 slots |
 | inr_track, whole stage | 12 | A reset, the sweep and nine cycles of back-to-back events, so that the first six events reach write-back through every bypass and a window move reopens an entry. The decision logic alone is proved unbounded |
 | inr_retx window and stall, slot and group | 36 | With a 5-bit clock every delay is 6, 7 or 15 cycles, so the longest deadline armed in the first cycle, one visit period, the event latency and a whole retry chain of four timeouts fit |
