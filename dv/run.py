@@ -122,11 +122,12 @@ def read_results(xml_path):
 
 def benches_with(testcase):
     names = []
+    pattern = re.compile(rf"^async def ({'|'.join(testcase.split(','))})\b", re.M)
     for bench_file in sorted(DV.glob("*/bench.py")):
         bench = load_bench(bench_file.parent.name)
         for module in bench.TEST_MODULES:
             source = bench_file.parent / f"{module}.py"
-            if source.exists() and re.search(rf"^async def {testcase}\b", source.read_text(), re.M):
+            if source.exists() and pattern.search(source.read_text()):
                 names.append(bench_file.parent.name)
                 break
     return names
