@@ -241,8 +241,12 @@ machine shared with a layout on six of its cores, it took 1,618 s: `make
 lint` 53 s, `make elab` 183 s (in parallel), `make test` 904 s (217 bench tests and 75
 model tests passed, none failed), `make coverage-report` 5 s, `make formal`
 459 s (31 tasks passed) and `make mutants` 166 s (32 of 33 killed, m05 proved
-equivalent by eqy). A run limited to two cores (`taskset -c 0,1`, two jobs)
-took 59.8 minutes on an earlier release, on a machine shared with other jobs.
+equivalent by eqy). The same run limited to two cores (`JOBS=2 taskset -c 0,1
+.ci/run`), on a clean clone of the same RTL and tests while a layout ran on
+the other six cores, took 3,587 s (59.8 minutes): `make lint` 56 s, `make
+elab` 150 s (in parallel), `make test` 1,746 s (the same tests, none failed),
+`make coverage-report` 7 s, `make formal` 913 s and `make mutants` 837 s
+(the same outcome).
 
 CI takes coverage from its own test run: `make test COVERAGE=1` builds every
 bench with Verilator line coverage, and `make coverage-report` merges the
