@@ -36,7 +36,7 @@ Verilator). A unit that reads a word while it may be written takes the new
 value through a bypass of its own, and a unit that needs read data for longer
 than one cycle keeps it in a register. Flop FIFOs are instances of
 ``inr_fifo``. Types shared by units are in ``inr_pkg``. Each unit that needs
-types of its own has a package beside it (``inr_bank_pkg``,
+types of its own has a package beside it (``inr_alu_pkg``, ``inr_bank_pkg``,
 ``inr_ingress_pkg``, ``inr_egress_pkg``, ``inr_pipe_pkg``, ``inr_retx_pkg``).
 
 Element Stream
@@ -187,12 +187,14 @@ Stage  Name                 Work
 5      Syndrome             SECDED syndromes of 16 pairs and the metadata
 6      Correct              Correction, identity for clear words, ALU operands
 7-11   ALU                  Five stages in inr_alu
-12     Write                Encode, write, event
+12     ALU output           New metadata and narrowing flags from the ALU output
+                            registers
+13     Write                Encode, write, event
 =====  ===================  =======================================================
 
 A merge with nothing ahead of it raises its final-beat event 13 cycles after
 its handshake. The generation check for the write is made as the op enters
-stage 12, against every free up to the one that takes effect on the write
+stage 13, against every free up to the one that takes effect on the write
 cycle, and its result is registered. An op is therefore dropped, and counted
 in STALE_BEATS, when ``i_free`` of its slot is asserted at least one cycle
 before its write. The bank's error and stale counts reach the fault counters
@@ -366,8 +368,9 @@ cycle and never stalls. Its stages are listed in the following table.
 =====  ==========  ==============================================================
 Stage  Unit        Work
 =====  ==========  ==============================================================
-P0     inr_ctx     Arbitration: slot release, send-done, slot events, timer
-                   events, commands, ingress headers (round robin)
+P0     inr_ctx     Arbitration: slot release, group check, send-done, slot
+                   events, timer events, commands, ingress headers (round
+                   robin)
 P1     inr_ctx     Context table read
 P2     inr_ctx     Context data with bypass, checks against the context, window
                    classification
@@ -892,7 +895,7 @@ Accumulator words           4      4,096 x 1,172   128x64      32 x 19
 Beat buffer                 4      24 x 1,024      32x46       1 x 23
 Payload queue               8      16 x 1,024      32x46       1 x 23
 Group context table         1      1,024 x 242     128x64      8 x 4
-Slot track table            1      512 x 126       128x64      4 x 2
+Slot track table            1      512 x 128       128x64      4 x 2
 Free list ring              1      512 x 13        128x64      4 x 1
 Slot return table           1      512 x 77        128x64      4 x 2
 Owner table                 1      512 x 26        128x64      4 x 1
@@ -1053,47 +1056,47 @@ so they also run with ``make test``. Every RAM is read through a formal model
 of ``inr_ram_1r1w`` whose read data is free in every cycle in which the
 wrapper's rule leaves it undefined.
 
-==================  ==================================================  ====================  ==============
-Unit                Properties                                          Sizes                 Mode
-==================  ==================================================  ====================  ==============
-inr_fifo            Nothing lost, duplicated or reordered, count and    Depth 2 to 4          PDR
-                    handshake rules
-inr_csr             AXI4-Lite handshake and response rules              Full                  PDR
-inr_fault_queue     Nothing lost or reordered between record and        Depth 2, 4            PDR
-                    read-out
-inr_xbar            Order and integrity from each ingress to each       Full                  BMC, 8 (7 for
-                    bank, bank selection, lanes 0 and 31, delivery                            delivery)
-inr_slot            Allocation and candidates never take an owned or    4 and 8 slots (free   k-induction
-                    returning slot, each release returns exactly one    list), 8 slots        (4 slots),
-                    freed slot, owned plus free slots equal the slot    (owner table)         BMC, 24
-                    count, a truncation carries its slot's owner at                           (8 slots),
-                    the lookup                                                                PDR (owner)
-inr_track           A contribution is merged only into its own          Decision stage: 4     k-induction
-                    operation, from a member, once per child, into an   slots, 1 group, 4     (decision),
-                    owned slot of the current generation. Completion    ranks. Whole stage:   BMC, 12
-                    comes exactly once, with the contribution that      2 slots, 2 groups     (whole stage)
-                    sets the last child's bit
-inr_retx            A disarmed or replaced deadline never fires, and    4 slots, 2 groups,    PDR (disarm),
-                    events follow the retry chain. Each event comes     7-bit clock           BMC, 36
-                    no earlier than one period before its deadline,     (disarm). 2 slots,    (window,
-                    and no later than three cycles per busy output      2 groups, 5-bit       stall)
-                    cycle after it                                      clock
-inr_bank            No lost or doubled merge on one word. Each merge    2 slots, collision    BMC, 21
-                    adds to the sum of those before it, and an idle     queue of 2, lane 0
-                    word holds the INT32 sum of every beat taken
-inr_egress_pending  Nothing lost, duplicated or reordered, head         Depth 2, 3, one       PDR
-                    within two cycles and held, count, waiting          waiting retry
-                    retries and their limit
-inr_egress_ctx      Sequence of states, one send-done per bind that     Full                  PDR
-                    names the request, held to its acknowledgement
-inr_egress_done_    Nothing lost, duplicated or reordered over both     Depth 2, 4            PDR
-queue               write ports
-inr_egress, ports   Every request bound, queued or dropped once, bind   Two waiting retries   k-induction
-modelled            to one free context with the pending head first,                          (bookkeeping),
-                    requests conserved against send-dones, and one                            BMC, 10
-                    marked request in exactly one place until its                             (marked
-                    single send-done                                                          request)
-==================  ==================================================  ====================  ==============
+=====================  ==================================================  ====================  ==============
+Unit                   Properties                                          Sizes                 Mode
+=====================  ==================================================  ====================  ==============
+inr_fifo               Nothing lost, duplicated or reordered, count and    Depth 2 to 4          PDR
+                       handshake rules
+inr_csr                AXI4-Lite handshake and response rules              Full                  PDR
+inr_fault_queue        Nothing lost or reordered between record and        Depth 2, 4            PDR
+                       read-out
+inr_xbar               Order and integrity from each ingress to each       Full                  BMC, 8 (7 for
+                       bank, bank selection, lanes 0 and 31, delivery                            delivery)
+inr_slot               Allocation and candidates never take an owned or    4 and 8 slots (free   k-induction
+                       returning slot, each release returns exactly one    list), 8 slots        (4 slots),
+                       freed slot, owned plus free slots equal the slot    (owner table)         BMC, 24
+                       count, a truncation carries its slot's owner at                           (8 slots),
+                       the lookup                                                                PDR (owner)
+inr_track              A contribution is merged only into its own          Decision stage: 4     k-induction
+                       operation, from a member, once per child, into an   slots, 1 group, 4     (decision),
+                       owned slot of the current generation. Completion    ranks. Whole stage:   BMC, 12
+                       comes exactly once, with the contribution that      2 slots, 2 groups     (whole stage)
+                       sets the last child's bit
+inr_retx               A disarmed or replaced deadline never fires, and    4 slots, 2 groups,    PDR (disarm),
+                       events follow the retry chain. Each event comes     7-bit clock           BMC, 36
+                       no earlier than one period before its deadline,     (disarm). 2 slots,    (window,
+                       and no later than three cycles per busy output      2 groups, 5-bit       stall)
+                       cycle after it                                      clock
+inr_bank               No lost or doubled merge on one word. Each merge    2 slots, collision    BMC, 21
+                       adds to the sum of those before it, and an idle     queue of 2, lane 0
+                       word holds the INT32 sum of every beat taken
+inr_egress_pending     Nothing lost, duplicated or reordered, head         Depth 2, 3, one       PDR
+                       within two cycles and held, count, waiting          waiting retry
+                       retries and their limit
+inr_egress_ctx         Sequence of states, one send-done per bind that     Full                  PDR
+                       names the request, held to its acknowledgement
+inr_egress_done_queue  Nothing lost, duplicated or reordered over both     Depth 2, 4            PDR
+                       write ports
+inr_egress, ports      Every request bound, queued or dropped once, bind   Two waiting retries   k-induction
+modelled               to one free context with the pending head first,                          (bookkeeping),
+                       requests conserved against send-dones, and one                            BMC, 10
+                       marked request in exactly one place until its                             (marked
+                       single send-done                                                          request)
+=====================  ==================================================  ====================  ==============
 
 The README gives the reason why each bounded depth covers the behaviour it
 checks. Note that Yosys checks a clocked assertion one step late, so a depth
