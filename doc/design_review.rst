@@ -4,8 +4,8 @@ Coonoor-INR Design Review Findings
 
 .. sectnum::
 
-Findings
-========
+Review
+======
 
 The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it: operations that meet on
@@ -22,6 +22,9 @@ bank and from a review of the egress's area. Each
 finding was shown with a failing case. The fix is part of
 the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
+
+Findings
+========
 
 The findings are listed in the following table. The last column names the
 bench and test, or the run, that covers the finding, in the form
@@ -78,7 +81,9 @@ bench and test, or the run, that covers the finding, in the form
        the previous deadline, armed one wheel period plus the event latency
        early, held when they cannot be issued. Minimum timeout 1,024 cycles.
        Room in the control queue is reserved for aborts.
-     - ``retx::test_deadline_windows``, ``retx::test_held_event``, ``retx::test_retry_and_abort``. The event pipeline does not arm retry and abort deadlines yet, so no top-level test covers the bound
+     - ``retx::test_deadline_windows``, ``retx::test_held_event``,
+       ``retx::test_retry_and_abort``, ``pipe::test_timer_room``,
+       ``top::test_retry_deadlines``, ``top::test_retry_budget``
    * - 6
      - A beat of an aborted operation writes back after its slot was freed and
        marks a word valid for the next owner.
@@ -114,7 +119,9 @@ bench and test, or the run, that covers the finding, in the form
      - Medium
      - The ALU is a separate instance beside the bank, laid out on its own at
        a reduced lane count.
-     - Not covered yet. No unit layout has completed
+     - ``make pnr UNIT=inr_alu``, which routes the ALU at four lanes. The
+       64-slot bank has not finished detailed routing
+       (``make pnr UNIT=inr_bank``), so its side is not covered yet
    * - 11
      - A truncated contribution, or a lost merge count, leaves words that
        never become final, so a send context waits forever and the slot is
