@@ -40,11 +40,23 @@ Port                   Dir    Width        Description
 ``o_txn_tkeep``        out    128          Egress n TKEEP
 ``o_txn_tlast``        out    1            Egress n TLAST
 ``o_txn_tuser``        out    66           Egress n TUSER (section 3.4)
-``i_axil_aw*``         in     12 address   AXI4-Lite write address (AWVALID, AWREADY, AWADDR)
-``i_axil_w*``          in     32 data      AXI4-Lite write data (WVALID, WREADY, WDATA, WSTRB)
-``o_axil_b*``          out    2 response   AXI4-Lite write response (BVALID, BREADY, BRESP)
-``i_axil_ar*``         in     12 address   AXI4-Lite read address (ARVALID, ARREADY, ARADDR)
-``o_axil_r*``          out    32 data      AXI4-Lite read data (RVALID, RREADY, RDATA, RRESP)
+``i_axil_awvalid``     in     1            AXI4-Lite write address valid
+``o_axil_awready``     out    1            AXI4-Lite write address ready
+``i_axil_awaddr``      in     12           AXI4-Lite write address
+``i_axil_wvalid``      in     1            AXI4-Lite write data valid
+``o_axil_wready``      out    1            AXI4-Lite write data ready
+``i_axil_wdata``       in     32           AXI4-Lite write data
+``i_axil_wstrb``       in     4            AXI4-Lite write strobes
+``o_axil_bvalid``      out    1            AXI4-Lite write response valid
+``i_axil_bready``      in     1            AXI4-Lite write response ready
+``o_axil_bresp``       out    2            AXI4-Lite write response
+``i_axil_arvalid``     in     1            AXI4-Lite read address valid
+``o_axil_arready``     out    1            AXI4-Lite read address ready
+``i_axil_araddr``      in     12           AXI4-Lite read address
+``o_axil_rvalid``      out    1            AXI4-Lite read data valid
+``i_axil_rready``      in     1            AXI4-Lite read data ready
+``o_axil_rdata``       out    32           AXI4-Lite read data
+``o_axil_rresp``       out    2            AXI4-Lite read response
 ``o_irq``              out    1            Level interrupt, high while the fault queue holds
                                            a record and the interrupt is enabled
 =====================  =====  ===========  ==================================================
