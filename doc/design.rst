@@ -1151,6 +1151,6 @@ Budgets
 =======
 
 The throughput and latency targets, and the figures measured for them, are in
-the README's results table. The latency budget of the plan is about 10 cycles
+the README's results table. The latency is budgeted as about 10 cycles
 for header checks and the event pipeline, 2 for the crossbar, 13 in the bank
 and 5 in the egress.
