@@ -503,8 +503,9 @@ in the following table.
 Command  Group state      Outcome
 =======  ===============  ==================================================================
 Create   FREE             Quota reserved, base GRP_BASE, every entry IDLE, ACTIVE, status OK.
-                          NO_QUOTA if the quota exceeds the unreserved slots. BAD_CONFIG if
-                          the children mask is zero or the type or operator code is invalid
+                          BAD_CONFIG if the children mask is zero or the type or operator
+                          code is invalid, else NO_QUOTA if the quota exceeds the
+                          unreserved slots
 Create   ACTIVE           Status EXISTS
 Create   CLOSING          Status CLOSING
 Destroy  ACTIVE           CLOSING, status OK
