@@ -586,6 +586,47 @@ in SEND_DROPPED and reported at once as not sent. The count is read before
 the bind of the same cycle, so a retry that leaves the queue then does not
 yet make room. A send that ends a phase is never dropped.
 
+Send-done room
+--------------
+
+Every busy context will write one send-done, and a dropped replay or resend
+writes its own at once, so the send-done queue must hold every report that
+is owed. The sizes that keep it from overflowing are listed in the following
+table.
+
+===============  =====  ========================================================
+Name             Value  Meaning
+===============  =====  ========================================================
+SEND_DONE_DEPTH  16     Entries of the send-done queue
+EVENT_FLIGHT     6      Events between the grant stage P0 and the write-back P6
+DROP_RESERVE     6      Entries kept for drops, at least EVENT_FLIGHT
+BIND_LIMIT       10     SEND_DONE_DEPTH less DROP_RESERVE
+===============  =====  ========================================================
+
+A context is bound only while the waiting send-dones and the busy contexts
+number at most BIND_LIMIT - 2. The flag is registered, so the second entry
+covers a bind made in the cycle in which it was computed, and binds alone
+never owe more than BIND_LIMIT reports.
+
+Drops cannot be held, because the event pipeline never stalls and the send
+request has no ready. Only header and timer events make sends, and P0 grants
+neither while a send-done waits. Once the queue holds a send-done, at most
+EVENT_FLIGHT requests therefore reach the egress, those of the events already
+past P0, before it is empty again. DROP_RESERVE takes its value from
+EVENT_FLIGHT, and elaboration stops if it is smaller or if it leaves binds
+fewer than SEND_CONTEXTS + 1 entries. The queue then never holds more than
+BIND_LIMIT + EVENT_FLIGHT = 16 reports. The egress proof takes those
+requests at any time during the wait, which the pipeline cannot do, and
+proves a_done_room by k-induction.
+
+Two egress tests drive the queue to these limits with 64 replays and resends
+waiting and every context busy. In test_drop_reserve_limit, binds first fill
+the queue as far as the room allows (nine reports owed), and six dropped
+requests then arrive back to back, later in the wait than the pipeline could
+send them. In test_drop_reserve_full, the first drop meets the send-done of a
+context in one cycle, as the pipeline can deliver it, and the queue fills all
+16 entries. Both check that every request ends in exactly one send-done.
+
 Beat window
 -----------
 
@@ -982,7 +1023,8 @@ Retries and abort deadlines        top::test_retry_deadlines, top::test_retry_bu
 Recovery from loss                 top::test_loss_recovery, top::test_resend_crosses_result,
                                    top::test_duplicate_crosses_parent_result
 Replays and resends waiting        top::test_replay_burst_stalled, top::test_replay_waiting_limit,
-                                   top::test_resend_burst_stalled, egress::test_retry_queue_limit
+                                   top::test_resend_burst_stalled, egress::test_retry_queue_limit,
+                                   egress::test_drop_reserve_limit, egress::test_drop_reserve_full
 Memory errors                      top::test_ecc_single_bit, top::test_ecc_double_bit_open,
                                    top::test_ecc_poisoned_retain, top::test_ecc_poison_burst,
                                    bank::test_ecc_merge, bank::test_ecc_read_back

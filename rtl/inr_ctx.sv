@@ -32,7 +32,7 @@ module inr_ctx
 );
 
   // Cycles from a grant to the write-back stage
-  localparam int FLIGHT = 6;
+  localparam int FLIGHT = EVENT_FLIGHT;
   localparam int RELEASE_DEPTH = 8;
   localparam int CHECK_DEPTH = 8;
   localparam int ROOM_W = CTRL_COUNT_W + 2;

@@ -8,7 +8,7 @@ module inr_egress
 #(
     parameter int WINDOW_BEATS    = 8,
     parameter int POLL_DELAY      = 16,
-    parameter int DROP_RESERVE    = 4,
+    parameter int DROP_RESERVE    = EVENT_FLIGHT,
     parameter int PENDING_RETRIES = 64
 ) (
     input logic i_clk,
@@ -52,7 +52,14 @@ module inr_egress
   localparam int BUSY_W = $clog2(SEND_CONTEXTS + 1);
   localparam int BIND_LIMIT = SEND_DONE_DEPTH - DROP_RESERVE;
 
-  if (BIND_LIMIT < SEND_CONTEXTS) begin : g_reserve_check
+  // Sends that can still arrive once a send-done waits
+  localparam int LATE_SENDS = EVENT_FLIGHT;
+
+  if (DROP_RESERVE < LATE_SENDS) begin : g_reserve_check
+    $error("inr_egress: DROP_RESERVE is below the sends in flight in the event pipeline");
+  end
+
+  if (BIND_LIMIT < SEND_CONTEXTS + 1) begin : g_bind_check
     $error("inr_egress: DROP_RESERVE leaves no done entry for some contexts");
   end
 
@@ -97,8 +104,11 @@ module inr_egress
   end
 
   // Every busy context keeps one entry of the done queue, and DROP_RESERVE
-  // entries are left for drops, which are reported at once. The room flag is
-  // a cycle old, so one more entry is kept for a bind made meanwhile.
+  // entries are left for drops, which are reported at once. The pipeline
+  // grants no event that can send while a send-done waits, so at most
+  // LATE_SENDS requests, those already in flight, arrive in that time. The
+  // room flag is a cycle old, so one more entry is kept for a bind made
+  // meanwhile.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) room_r <= 1'b1;
     else room_r <= int'(done_count) + int'(busy_count) + 2 <= BIND_LIMIT;

@@ -59,6 +59,9 @@ package inr_pkg;
   // Retry deadlines of an operation, one timeout apart, before its abort
   localparam int RETRY_DEADLINES = 3;
 
+  // Cycles from an event pipeline grant to its write-back stage
+  localparam int EVENT_FLIGHT = 6;
+
   // ============================================================================
   // Scalar types
   // ============================================================================

@@ -45,6 +45,7 @@ class EgressBench:
         self.tlast_stall = [0] * m.PORTS
         self.rd_ready_prob = 1.0
         self.done_stall_prob = 0.0
+        self.late_sends = 0
         self.images = {}
         self.errors = []
         self.stats = Counter()
@@ -74,6 +75,7 @@ class EgressBench:
         self.done_count = 0
         self.retries_out = 0
         self.drop_pulses = set()
+        self.late_admitted = 0
         self.discards = 0
         self.dropped = 0
         self.drop_count = 0
@@ -327,20 +329,28 @@ class EgressBench:
     # ==========================================================================
 
     def step_done_and_sends(self):
+        """The pipeline takes a waiting send-done before any event that can send.
+
+        late_sends requests may still be admitted while send-dones wait, up to
+        EVENT_FLIGHT, and stand for the events already past the grant stage.
+        """
         dut = self.dut
         done_valid = int(dut.o_done_valid.value)
         admit = True
         ready = 0
         if done_valid:
-            admit = False
+            admit = self.late_admitted < min(self.late_sends, m.EVENT_FLIGHT)
             if self.rng.random() >= self.done_stall_prob:
                 ready = 1
                 self.record_done(m.unpack(m.DONE_FIELDS, int(dut.o_done.value)))
+        else:
+            self.late_admitted = 0
         dut.i_done_ready.value = ready
 
         item = None
         if admit and self.send_queue and self.send_queue[0].not_before <= self.now:
             item = self.send_queue.popleft()
+            self.late_admitted += done_valid
         if self.pipe_depth:
             self.pipe.append(item)
             item = self.pipe.popleft()

@@ -324,6 +324,156 @@ async def test_retry_queue_limit(dut):
     await finish(bench)
 
 
+def done_entries_owed(dut):
+    """Send-dones in the done queue plus the busy contexts, which owe one each."""
+    return int(dut.u_done_queue.count_r.value) + int(dut.busy_count.value)
+
+
+class OccupancyMonitor:
+    def __init__(self, bench):
+        self.bench = bench
+        self.peak = 0
+        self.running = True
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.bench.dut
+        while self.running:
+            await FallingEdge(dut.i_clk)
+            if int(dut.i_rst_n.value):
+                self.peak = max(self.peak, done_entries_owed(dut))
+
+
+@cocotb.test()
+async def test_drop_reserve_limit(dut):
+    """A burst of drops while send-dones wait, with the done queue as full as binds allow."""
+    bench = await start(dut, 19, pipe_depth=0)
+    rng = bench.rng
+    pool = SlotPool(bench)
+    hold = 400
+
+    # Every context bound with the ports stalled, half of them to sends that
+    # can finish at once, then held sends and a full share of retries waiting
+    bench.tready_prob = [0.0] * m.PORTS
+    bench.done_stall_prob = 1.0
+    quick = [data_send(bench, pool, m.SEND_UP_PARTIAL, 1) for _ in range(m.SEND_CONTEXTS // 2)]
+    held = [data_send(bench, pool, m.SEND_UP_PARTIAL, 1, start=hold)
+            for _ in range(m.SEND_CONTEXTS)]
+    waiting = [data_send(bench, pool, rng.choice(m.RETRY_KINDS), rng.randint(1, 64))
+               for _ in range(m.PENDING_RETRIES)]
+    while bench.send_queue:
+        await cycles(bench, 1)
+    await cycles(bench, 4)
+    if bench.drop_count:
+        bench.error(f"{bench.drop_count} drops before the burst")
+
+    # The finished sends report while nothing takes their send-dones, and the
+    # held sends behind them bind as far as the done queue has room
+    bench.tready_prob = [1.0] * m.PORTS
+    await cycles(bench, 60)
+    if not int(dut.o_done_valid.value):
+        bench.error("no send-done waiting before the burst")
+
+    # The largest burst that the pipeline delivers while send-dones wait
+    fill = done_entries_owed(dut)
+    monitor = OccupancyMonitor(bench)
+    bench.late_sends = m.EVENT_FLIGHT
+    start_cycle = bench.now
+    burst = [data_send(bench, pool, rng.choice(m.RETRY_KINDS), rng.randint(1, 64),
+                       not_before=start_cycle + 1)
+             for _ in range(m.EVENT_FLIGHT)]
+    await cycles(bench, m.EVENT_FLIGHT + 4)
+    monitor.running = False
+    if bench.send_queue:
+        bench.error(f"{len(bench.send_queue)} burst sends not admitted")
+    issued = [bench.issued[request.key()]["cycle"] for request in burst
+              if request.key() in bench.issued]
+    if issued != list(range(start_cycle + 1, start_cycle + 1 + m.EVENT_FLIGHT)):
+        bench.error(f"burst admitted at cycles {issued}, not back to back")
+    if bench.dones:
+        bench.error(f"{len(bench.dones)} send-dones taken while the pipeline took none")
+    dut._log.info(f"send-dones owed: {fill} before the burst, {monitor.peak} at the peak, "
+                  f"{m.SEND_DONE_DEPTH} entries")
+    if monitor.peak > m.SEND_DONE_DEPTH:
+        bench.error(f"{monitor.peak} send-dones owed, more than the queue holds")
+    elif monitor.peak != fill + m.EVENT_FLIGHT:
+        bench.error(f"the burst raised the send-dones owed from {fill} to {monitor.peak}")
+
+    bench.late_sends = 0
+    bench.done_stall_prob = 0.0
+    await bench.drain(40000)
+
+    # Every request ends in one send-done, and only the burst is dropped
+    for request in quick + held + waiting:
+        done = bench.dones.get(request.key())
+        if done is None or not done["sent"]:
+            bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} was not sent")
+    for request in burst:
+        done = bench.dones.get(request.key())
+        if done is None or done["sent"]:
+            bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} of the burst was not "
+                        f"dropped")
+    if bench.drop_count != m.EVENT_FLIGHT:
+        bench.error(f"SEND_DROPPED counted {bench.drop_count}, expected {m.EVENT_FLIGHT}")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_drop_reserve_full(dut):
+    """A drop and a context's send-done in one cycle, then a burst, fill every entry."""
+    bench = await start(dut, 20, pipe_depth=0)
+    rng = bench.rng
+    pool = SlotPool(bench)
+    peaks = []
+
+    # The first drop of the stream meets the send-done of the released port
+    # at one of these offsets, and the held send at the pending head takes
+    # the freed context in the next cycle
+    for offset in range(10):
+        bench.tready_prob = [0.0] * m.PORTS
+        bench.done_stall_prob = 1.0
+        requests = [data_send(bench, pool, m.SEND_UP_PARTIAL, 1)]
+        requests += [data_send(bench, pool, m.SEND_UP_PARTIAL, 1, start=300)
+                     for _ in range(m.SEND_CONTEXTS)]
+        requests += [data_send(bench, pool, rng.choice(m.RETRY_KINDS), rng.randint(1, 64))
+                     for _ in range(m.PENDING_RETRIES)]
+        while bench.send_queue:
+            await cycles(bench, 1)
+        await cycles(bench, 4)
+
+        release = bench.now
+        bench.tready_prob = [1.0] * m.PORTS
+        bench.late_sends = m.EVENT_FLIGHT
+        stream = [data_send(bench, pool, rng.choice(m.RETRY_KINDS), rng.randint(1, 64),
+                            not_before=release + offset)
+                  for _ in range(m.EVENT_FLIGHT + 1)]
+        monitor = OccupancyMonitor(bench)
+        await cycles(bench, offset + m.EVENT_FLIGHT + 8)
+        monitor.running = False
+        peaks.append(monitor.peak)
+        if monitor.peak > m.SEND_DONE_DEPTH:
+            bench.error(f"offset {offset}: {monitor.peak} send-dones owed, more than the queue "
+                        f"holds")
+
+        bench.late_sends = 0
+        bench.done_stall_prob = 0.0
+        await bench.drain(40000)
+        for request in requests:
+            done = bench.dones.get(request.key())
+            if done is None or not done["sent"]:
+                bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} was not sent")
+        for request in stream:
+            if request.key() not in bench.dones:
+                bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} has no send-done")
+        for request in requests + stream:
+            pool.give(request.slot)
+
+    dut._log.info(f"send-dones owed at the peak of each offset: {peaks}")
+    if max(peaks) != m.SEND_DONE_DEPTH:
+        bench.error(f"no offset filled the send-done queue, peaks {peaks}")
+    await finish(bench)
+
+
 @cocotb.test()
 async def test_poison(dut):
     """A poisoned beat, from an event or a read-back, ends its packet with discard."""

@@ -7,13 +7,13 @@ module inr_egress_formal
   import inr_egress_pkg::*;
 #(
     parameter  int   PENDING_RETRIES = 2,
-    parameter  int   DROP_RESERVE    = 4,
+    parameter  int   DROP_RESERVE    = EVENT_FLIGHT,
     parameter  seq_t MARK            = 16'h5a5a,
     localparam int   PENDING_COUNT_W = $clog2(SLOTS + PENDING_RETRIES + 1),
     localparam int   DONE_COUNT_W    = $clog2(SEND_DONE_DEPTH + 1),
     localparam int   BUSY_W          = $clog2(SEND_CONTEXTS + 1),
     localparam int   FLOW_W          = PENDING_COUNT_W + 2,
-    localparam int   RESERVE_W       = $clog2(DROP_RESERVE + 1),
+    localparam int   LATE_W          = $clog2(EVENT_FLIGHT + 1),
     localparam int   BIND_LIMIT      = SEND_DONE_DEPTH - DROP_RESERVE
 ) (
     input logic                   i_clk,
@@ -116,13 +116,13 @@ module inr_egress_formal
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 
-  logic                 marked_in;
-  logic                 report;
-  logic                 marked_out;
-  logic                 retry_in;
-  logic                 phase_room;
-  logic                 seen_r;
-  logic [RESERVE_W-1:0] retries_waiting_r;
+  logic              marked_in;
+  logic              report;
+  logic              marked_out;
+  logic              retry_in;
+  logic              phase_room;
+  logic              seen_r;
+  logic [LATE_W-1:0] late_retries_r;
 
   assign marked_in  = i_send_valid && i_send.seq == MARK;
   assign report     = o_done_valid && i_done_ready;
@@ -139,17 +139,18 @@ module inr_egress_formal
   m_phase_room :
   assume property (@(posedge i_clk) !i_rst_n || !i_send_valid || retry_in || phase_room);
 
-  // The pipeline takes a waiting send-done ahead of every event that can
-  // make a replay or resend, so while send-dones wait, only the events
-  // already in flight send any. No more of them arrive than the done queue
-  // keeps in reserve for drops.
-  m_drop_reserve :
+  // The pipeline grants no event that can make a send while a send-done
+  // waits, so only the EVENT_FLIGHT events already past its grant stage can
+  // send in that time. The count restarts once the done queue is empty. Only
+  // replays and resends are counted, because no other send is dropped, and
+  // their timing within the wait is left free, which covers the pipeline.
+  m_late_sends :
   assume property (@(posedge i_clk)
-      !i_rst_n || !retry_in || !o_done_valid || retries_waiting_r < RESERVE_W'(DROP_RESERVE));
+      !i_rst_n || !retry_in || !o_done_valid || late_retries_r < LATE_W'(EVENT_FLIGHT));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) retries_waiting_r <= '0;
-    else retries_waiting_r <= (o_done_valid ? retries_waiting_r : '0) + RESERVE_W'(retry_in);
+    if (!i_rst_n) late_retries_r <= '0;
+    else late_retries_r <= o_done_valid ? late_retries_r + LATE_W'(retry_in) : '0;
   end
 
   // ============================================================================
@@ -272,19 +273,19 @@ module inr_egress_formal
 
   // The done queue never overflows. Binds keep BIND_LIMIT entries for the
   // busy contexts and their send-dones, with one more for the bind that the
-  // registered room flag allows, and drops use the reserve.
+  // registered room flag allows, and the drops of one wait use the reserve.
   a_done_room :
   assert property (@(posedge i_clk)
       !i_rst_n || 32'(o_done_count) + 32'(o_done_pushes) <= SEND_DONE_DEPTH);
   a_reserve_bound :
-  assert property (@(posedge i_clk) !i_rst_n || retries_waiting_r <= RESERVE_W'(DROP_RESERVE));
+  assert property (@(posedge i_clk) !i_rst_n || 32'(late_retries_r) <= DROP_RESERVE);
   a_room_bound :
   assert property (@(posedge i_clk)
-      !i_rst_n || 32'(o_done_count) + 32'(o_busy_count) <= BIND_LIMIT + 32'(retries_waiting_r));
+      !i_rst_n || 32'(o_done_count) + 32'(o_busy_count) <= BIND_LIMIT + 32'(late_retries_r));
   a_room_flag :
   assert property (@(posedge i_clk)
       !i_rst_n || !o_room ||
-      32'(o_done_count) + 32'(o_busy_count) < BIND_LIMIT + 32'(retries_waiting_r));
+      32'(o_done_count) + 32'(o_busy_count) < BIND_LIMIT + 32'(late_retries_r));
 
   // The egress keeps the pending queue's own rules: it binds only a valid
   // head and queues a replay or resend only below the retry limit

@@ -10,7 +10,7 @@ module inr_egress_probe
   import inr_egress_pkg::*;
 #(
     parameter  int   PENDING_RETRIES = 2,
-    parameter  int   DROP_RESERVE    = 4,
+    parameter  int   DROP_RESERVE    = EVENT_FLIGHT,
     parameter  seq_t MARK            = 16'h5a5a,
     localparam int   PENDING_COUNT_W = $clog2(SLOTS + PENDING_RETRIES + 1),
     localparam int   DONE_COUNT_W    = $clog2(SEND_DONE_DEPTH + 1),
