@@ -630,24 +630,26 @@ context in one cycle, as the pipeline can deliver it, and the queue fills all
 Beat window
 -----------
 
-Entry e of the window holds the beat of the window whose low three bits are e.
-The data of an entry are kept at a place whose upper bit is that of the entry
-and whose low two bits are the bank of the beat, (slot + beat) mod 4. Every
-beat of one place therefore comes from one bank, as a final-beat event or as a
-read-back response, and a place selects only between the event and the
-response of its own bank, with the event first. The select is a one-hot AND-OR
-that includes the held value, because the ASAP7 library has no flop with an
-enable and an enable would cost two more cells a bit. The state, poison and
-beat number of an entry stay indexed by entry, and the read at the head adds
-the slot to find the place. The register that takes the beat read at the
-head has no enable, because it is read only in the cycle after a data issue.
-The assertions a_evt_bank and a_rsp_bank check that each bank delivers only
-the beats that it holds.
+Each port keeps its window in ``inr_egress_window``. Entry e of the window
+holds the beat of the window whose low three bits are e. The data of an entry
+are kept at a place whose upper bit is that of the entry and whose low two
+bits are the bank of the beat, (slot + beat) mod 4. Every beat of one place
+therefore comes from one bank, as a final-beat event or as a read-back
+response, and a place selects only between the event and the response of its
+own bank, with the event first. The select is a one-hot AND-OR that includes
+the held value (``inr_select_reg``), because the ASAP7 library has no flop
+with an enable and an enable would cost two more cells a bit. The state,
+poison and beat number of an entry stay indexed by entry, and the read at the
+head adds the slot to find the place. The register that takes the beat read at
+the head has no enable, because it is read only in the cycle after a data
+issue. The assertions a_evt_bank and a_rsp_bank check that each bank delivers
+only the beats that it holds.
 
 Packing
 -------
 
-An output beat holds four quarters of 32 bytes, and the header fills the first
+Beat select, narrowing and packing are placed in ``inr_egress_pack``. An
+output beat holds four quarters of 32 bytes, and the header fills the first
 quarter of a packet. A slot beat fills four quarters in FP32 and INT32, two in
 BF16 and FP16 and one in E4M3 and E5M2. Each slot beat is placed after the
 quarters held from the one before, and an output beat is pushed when its four
@@ -664,13 +666,13 @@ the narrowing stages, because the shorter path would overtake them. Credits
 count the output beats that the beats in flight will push, so the four-entry
 output queue sustains one slot beat per cycle.
 
-The output queue is a shift queue whose entry 0 drives the port. A pop moves
-every entry down by one, and each entry takes the entry above it, the new
-beat or its own value through a one-hot AND-OR, as the beat window does. The
-queue therefore needs no enable and no read select, which a ring of four
-entries would. TKEEP is queued as the index of the last byte of the beat and
-decoded at the port. The hold register of the packing and the packet's
-header and TUSER registers use the same AND-OR in place of an enable.
+The output queue is a shift queue (``inr_shift_queue``) whose entry 0 drives
+the port. A pop moves every entry down by one, and each entry takes the entry
+above it, the new beat or its own value through a one-hot AND-OR, as the beat
+window does. The queue therefore needs no enable and no read select, which a
+ring of four entries would. TKEEP is queued as the index of the last byte of
+the beat and decoded at the port. The hold register of the packing and the
+packet's header and TUSER registers use the same AND-OR in place of an enable.
 
 Send-done
 ---------
@@ -791,9 +793,10 @@ Pending sends (with RAM)    1,694    175
 Total                       475,598  78,438
 ==========================  =======  =======
 
-Each port has about 17,000 flops, most of them in its beat window of eight
-1,024-bit beats and its four-entry output queue. The tree before the flag
-move synthesized flat to 573,700 cells with 86,386 flops.
+The row of the ports includes their window, packing and output queue
+submodules. Each port has about 17,000 flops, most of them in its beat window
+of eight 1,024-bit beats and its four-entry output queue. The tree before the
+flag move synthesized flat to 573,700 cells with 86,386 flops.
 
 Timers
 ======

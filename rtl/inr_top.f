@@ -21,6 +21,8 @@ inr_bank_word_dec.sv
 inr_bank_collide.sv
 inr_bank.sv
 inr_fifo.sv
+inr_select_reg.sv
+inr_shift_queue.sv
 inr_widen.sv
 inr_ingress_parse.sv
 inr_ingress_align.sv
@@ -30,6 +32,8 @@ inr_xbar.sv
 inr_egress_ctx.sv
 inr_egress_pending.sv
 inr_egress_done_queue.sv
+inr_egress_window.sv
+inr_egress_pack.sv
 inr_egress_port.sv
 inr_egress.sv
 inr_ctx.sv

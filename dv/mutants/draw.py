@@ -56,6 +56,8 @@ TESTS = {
     "inr_slot":           "pipe::test_random_traffic",
     "inr_track":          "pipe::test_random_traffic",
     "inr_egress":         "egress::test_random_traffic",
+    "inr_select_reg":     "egress::test_random_traffic",
+    "inr_shift_queue":    "egress::test_random_traffic",
     "inr_fault":          "fault::test_queue_order",
     "inr_fault_counters": "fault::test_counters",
     "inr_ingress":        "ingress::test_random_fp32_int32",
