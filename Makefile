@@ -54,7 +54,7 @@ lint-slang-%:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	cd rtl && yosys -q -l ../$(BUILD)/elab/yosys.log -s ../syn/elab.ys
+	cd rtl && yosys -q -l $(abspath $(BUILD))/elab/yosys.log -s ../syn/elab.ys
 
 # ------------------------------------------------------------------------------
 # Simulation
