@@ -140,18 +140,21 @@ module inr_bank_formal
   // Input rules
   // ============================================================================
 
-  logic started_r = 1'b0;
+  logic started;
+
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (started),
+      .o_in_reset()
+  );
 
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-    if (!started_r) begin
+    if (!started) begin
       track_slot <= i_track_slot;
       track_sel  <= i_track_sel;
     end
   end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
 
   // Beats, read-backs and frees name slots of this bank, and each beat and
   // read-back a word that the bank holds

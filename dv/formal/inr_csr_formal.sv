@@ -101,15 +101,14 @@ module inr_csr_formal
   // Reset
   // ============================================================================
 
-  logic started_r = 1'b0;
-  logic in_reset_r = 1'b0;
+  logic in_reset;
 
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    in_reset_r <= !i_rst_n;
-  end
-
-  m_reset_first : assume property (@(posedge i_clk) started_r || !i_rst_n);
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset(in_reset)
+  );
 
   // ============================================================================
   // Outstanding transfers
@@ -209,8 +208,8 @@ module inr_csr_formal
   a_ready_in_reset : assert property (@(posedge i_clk)
       i_rst_n || (!o_awready && !o_wready && !o_arready));
   a_valid_in_reset : assert property (@(posedge i_clk)
-      i_rst_n || !in_reset_r || (!o_bvalid && !o_rvalid));
+      i_rst_n || !in_reset || (!o_bvalid && !o_rvalid));
   a_ready_after_reset : assert property (@(posedge i_clk)
-      !i_rst_n || !in_reset_r || (o_awready && o_wready && o_arready));
+      !i_rst_n || !in_reset || (o_awready && o_wready && o_arready));
 
 endmodule

@@ -35,7 +35,7 @@ smtbmc yices
 # that brings out the bookkeeping. The harness read next states the
 # properties.
 read_slang --ignore-assertions -G PENDING_RETRIES=2 --top inr_egress_probe inr_pkg.sv inr_egress_pkg.sv inr_ram_1r1w.sv inr_fifo.sv inr_egress_pending.sv inr_egress_ctx.sv inr_egress_done_queue.sv inr_egress_port.sv inr_egress.sv inr_egress_probe.sv
-read_slang -G PENDING_RETRIES=2 --top inr_egress_formal inr_pkg.sv inr_egress_pkg.sv inr_egress_formal.sv
+read_slang -G PENDING_RETRIES=2 --top inr_egress_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_egress_formal.sv
 prep -top inr_egress_formal
 
 # The induction takes the pending queue's counts as given
@@ -57,4 +57,5 @@ done: chformal -remove */a_one_path */a_flow */a_bind_* */a_ack_* */a_drop_write
 inr_ram_1r1w.sv
 inr_egress_port.sv
 inr_egress_probe.sv
+inr_formal_reset.sv
 inr_egress_formal.sv

@@ -95,16 +95,14 @@ module inr_egress_ctx_formal
   // Reset and neighbour rules
   // ============================================================================
 
-  logic started_r = 1'b0;
-  logic in_reset_r = 1'b0;
+  logic in_reset;
 
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    in_reset_r <= !i_rst_n;
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset(in_reset)
+  );
 
   logic [OUTSTANDING_W-1:0] outstanding_r;
 
@@ -197,6 +195,6 @@ module inr_egress_ctx_formal
   assert property (@(posedge i_clk) !i_rst_n || phase_r == CTX_IDLE || o_req == bound_r);
 
   a_reset_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !in_reset_r || (o_state == CTX_IDLE && o_free));
+  assert property (@(posedge i_clk) !i_rst_n || !in_reset || (o_state == CTX_IDLE && o_free));
 
 endmodule

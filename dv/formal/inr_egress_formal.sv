@@ -109,12 +109,12 @@ module inr_egress_formal
   // Reset and pipeline rules
   // ============================================================================
 
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset()
+  );
 
   logic              marked_in;
   logic              report;

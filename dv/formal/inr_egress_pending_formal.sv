@@ -45,16 +45,14 @@ module inr_egress_pending_formal
   // Reset and egress rules
   // ============================================================================
 
-  logic started_r = 1'b0;
-  logic in_reset_r = 1'b0;
+  logic in_reset;
 
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    in_reset_r <= !i_rst_n;
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset(in_reset)
+  );
 
   logic                push_retry;
   logic [SHADOW_W-1:0] expected_r;
@@ -173,7 +171,7 @@ module inr_egress_pending_formal
 
   a_reset_empty :
   assert property (@(posedge i_clk)
-      !i_rst_n || !in_reset_r ||
+      !i_rst_n || !in_reset ||
       (o_count == '0 && !o_head_valid && o_retries == '0 && !o_retries_full));
 
 endmodule

@@ -39,15 +39,14 @@ module inr_fault_queue_formal
   // Reset and writer rules
   // ============================================================================
 
-  logic started_r = 1'b0;
-  logic in_reset_r = 1'b0;
+  logic in_reset;
 
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    in_reset_r <= !i_rst_n;
-  end
-
-  m_reset_first : assume property (@(posedge i_clk) started_r || !i_rst_n);
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset(in_reset)
+  );
 
   // The queue has no ready. Its writer pushes into a full queue only with a
   // pop, and pops only a valid head.
@@ -106,6 +105,6 @@ module inr_fault_queue_formal
   a_head_held : assert property (@(posedge i_clk)
       !i_rst_n || !held_r || (o_head_valid && o_head == held_head_r));
   a_reset_empty : assert property (@(posedge i_clk)
-      !i_rst_n || !in_reset_r || (o_level == '0 && !o_head_valid && !o_full));
+      !i_rst_n || !in_reset || (o_level == '0 && !o_head_valid && !o_full));
 
 endmodule

@@ -40,15 +40,14 @@ module inr_fifo_formal #(
   // Reset
   // ============================================================================
 
-  logic started_r = 1'b0;
-  logic in_reset_r = 1'b0;
+  logic in_reset;
 
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    in_reset_r <= !i_rst_n;
-  end
-
-  m_reset_first : assume property (@(posedge i_clk) started_r || !i_rst_n);
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset(in_reset)
+  );
 
   // ============================================================================
   // Shadow count and tracked entry
@@ -110,6 +109,6 @@ module inr_fifo_formal #(
   a_output_held : assert property (@(posedge i_clk)
       !i_rst_n || !stalled_r || (o_valid && o_data == stalled_data_r));
   a_reset_empty : assert property (@(posedge i_clk)
-      !i_rst_n || !in_reset_r || (o_count == '0 && !o_valid && o_ready));
+      !i_rst_n || !in_reset || (o_count == '0 && !o_valid && o_ready));
 
 endmodule

@@ -45,13 +45,13 @@ cover: smtbmc
 # One read, because the harness gives the unit its small clock and entry
 # types. read_slang defines SYNTHESIS, which leaves out the unit's own
 # assertions.
-disarm_slot: read_slang -G SLOT_DEPTH=4 -G GROUP_DEPTH=2 -G CLOCK_W=7 -G FLOOR=8 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
-disarm_group: read_slang -G SLOT_DEPTH=4 -G GROUP_DEPTH=2 -G CLOCK_W=7 -G FLOOR=8 -G WATCH_GROUP=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
-window_slot: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
-window_group: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G WATCH_GROUP=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
-stall_slot: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G STALLS=2 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
-stall_group: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G STALLS=2 -G WATCH_GROUP=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
-cover: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_retx_formal.sv
+disarm_slot: read_slang -G SLOT_DEPTH=4 -G GROUP_DEPTH=2 -G CLOCK_W=7 -G FLOOR=8 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
+disarm_group: read_slang -G SLOT_DEPTH=4 -G GROUP_DEPTH=2 -G CLOCK_W=7 -G FLOOR=8 -G WATCH_GROUP=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
+window_slot: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
+window_group: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G WATCH_GROUP=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
+stall_slot: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G STALLS=2 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
+stall_group: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G STALLS=2 -G WATCH_GROUP=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
+cover: read_slang -G SLOT_DEPTH=2 -G GROUP_DEPTH=2 -G CLOCK_W=5 -G FLOOR=6 -G WATCH_SLOT=1 --top inr_retx_formal inr_pkg.sv inr_retx_pkg.sv inr_ram_1r1w.sv inr_retx_wheel.sv inr_retx.sv inr_formal_reset.sv inr_retx_formal.sv
 prep -top inr_retx_formal
 
 # The disarm and kind properties hold whatever the event pipeline does, so
@@ -64,4 +64,5 @@ disarm: chformal -remove */m_ready */a_not_early */a_not_late
 inr_ram_1r1w.sv
 ../../rtl/inr_retx_wheel.sv
 ../../rtl/inr_retx.sv
+inr_formal_reset.sv
 inr_retx_formal.sv

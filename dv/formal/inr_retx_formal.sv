@@ -114,17 +114,19 @@ module inr_retx_formal
   // Input rules
   // ============================================================================
 
-  logic               started_r = 1'b0;
   logic [STALL_W-1:0] stall_r;
 
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset()
+  );
+
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
     if (!i_rst_n || !o_timer_valid || i_timer_ready) stall_r <= '0;
     else stall_r <= stall_r + 1'b1;
   end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
 
   // The register file keeps both values at or above the lower limit and
   // RETENTION at or above four times TIMEOUT. The limit is scaled with the

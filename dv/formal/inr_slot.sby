@@ -35,9 +35,9 @@ owner: abc pdr
 # SYNTHESIS leaves out the unit's own assertions, whose implications
 # read_slang rejects. The unit and the harness are read together, because
 # the free list properties read the ring by hierarchical name.
-free4: read_slang -D SYNTHESIS -G SLOT_COUNT=4 --top inr_slot_formal inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_slot_free.sv inr_slot_owner.sv inr_slot.sv inr_slot_formal.sv
-free8: read_slang -D SYNTHESIS -G SLOT_COUNT=8 --top inr_slot_formal inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_slot_free.sv inr_slot_owner.sv inr_slot.sv inr_slot_formal.sv
-owner: read_slang -D SYNTHESIS -G SLOT_COUNT=8 -G CHECK_OWNER=1 --top inr_slot_formal inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_slot_free.sv inr_slot_owner.sv inr_slot.sv inr_slot_formal.sv
+free4: read_slang -D SYNTHESIS -G SLOT_COUNT=4 --top inr_slot_formal inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_slot_free.sv inr_slot_owner.sv inr_slot.sv inr_formal_reset.sv inr_slot_formal.sv
+free8: read_slang -D SYNTHESIS -G SLOT_COUNT=8 --top inr_slot_formal inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_slot_free.sv inr_slot_owner.sv inr_slot.sv inr_formal_reset.sv inr_slot_formal.sv
+owner: read_slang -D SYNTHESIS -G SLOT_COUNT=8 -G CHECK_OWNER=1 --top inr_slot_formal inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_slot_free.sv inr_slot_owner.sv inr_slot.sv inr_formal_reset.sv inr_slot_formal.sv
 prep -top inr_slot_formal
 
 # Each task keeps its own group of properties
@@ -52,4 +52,5 @@ inr_ram_1r1w.sv
 ../../rtl/inr_slot_free.sv
 ../../rtl/inr_slot_owner.sv
 ../../rtl/inr_slot.sv
+inr_formal_reset.sv
 inr_slot_formal.sv

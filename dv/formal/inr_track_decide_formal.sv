@@ -47,16 +47,20 @@ module inr_track_decide_formal
   // Reset
   // ============================================================================
 
-  logic started_r = 1'b0;
+  logic started;
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (started),
+      .o_in_reset()
+  );
 
   // Reset is taken once, at the start. A later reset returns every table to
   // the same reset state, so it adds no behavior, and leaving it out keeps
   // the induction step from passing through a reset.
   always_comb begin
-    m_reset_first : assume (started_r || !i_rst_n);
-    m_reset_once : assume (!started_r || i_rst_n);
+    m_reset_once : assume (!started || i_rst_n);
   end
 
   // ============================================================================

@@ -104,13 +104,12 @@ module inr_track_formal
   // Reset
   // ============================================================================
 
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    m_reset_first : assume (started_r || !i_rst_n);
-  end
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset()
+  );
 
   // ============================================================================
   // Group configuration

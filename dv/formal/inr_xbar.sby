@@ -34,10 +34,10 @@ abc bmc3
 # The unit is read alone and without its own assertions, whose implications
 # read_slang rejects, and the harness read next instantiates it
 read_slang --ignore-assertions -G QUEUE_DEPTH=2 --top inr_xbar inr_pkg.sv inr_fifo.sv inr_xbar.sv
-order: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
-route: read_slang -G QUEUE_DEPTH=2 -G CHECK_META=1 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
-lanes: read_slang -G QUEUE_DEPTH=2 -G CHECK_EDGES=1 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
-delivery: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_xbar_formal.sv
+order: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
+route: read_slang -G QUEUE_DEPTH=2 -G CHECK_META=1 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
+lanes: read_slang -G QUEUE_DEPTH=2 -G CHECK_EDGES=1 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
+delivery: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
 prep -top inr_xbar_formal
 
 # Each task keeps its own group of properties
@@ -50,4 +50,5 @@ delivery: chformal -remove */g_check[*].*
 ../../rtl/inr_pkg.sv
 ../../rtl/inr_fifo.sv
 ../../rtl/inr_xbar.sv
+inr_formal_reset.sv
 inr_xbar_formal.sv

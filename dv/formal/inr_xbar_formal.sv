@@ -99,20 +99,23 @@ module inr_xbar_formal
   // Reset and the watched stream
   // ============================================================================
 
-  logic             started_r = 1'b0;
   logic [SEL_W-1:0] port_r;
   logic [SEL_W-1:0] bank_r;
 
+  inr_formal_reset u_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_started (),
+      .o_in_reset()
+  );
+
   // One (ingress, bank) stream is watched, chosen freely at each reset
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
     if (!i_rst_n) begin
       port_r <= i_port_choice;
       bank_r <= i_bank_choice;
     end
   end
-
-  m_reset_first : assume property (@(posedge i_clk) started_r || !i_rst_n);
 
   // ============================================================================
   // Two tagged beats
