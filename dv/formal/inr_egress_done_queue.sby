@@ -17,12 +17,13 @@ abc pdr
 # read_slang rejects, and the harness read next instantiates it
 depth2: read_slang --ignore-assertions -G DEPTH=2 --top inr_egress_done_queue inr_pkg.sv inr_egress_done_queue.sv
 depth4: read_slang --ignore-assertions -G DEPTH=4 --top inr_egress_done_queue inr_pkg.sv inr_egress_done_queue.sv
-depth2: read_slang -G DEPTH=2 --top inr_egress_done_queue_formal inr_pkg.sv inr_formal_reset.sv inr_egress_done_queue_formal.sv
-depth4: read_slang -G DEPTH=4 --top inr_egress_done_queue_formal inr_pkg.sv inr_formal_reset.sv inr_egress_done_queue_formal.sv
+depth2: read_slang -G DEPTH=2 --top inr_egress_done_queue_formal inr_pkg.sv inr_formal_reset.sv inr_formal_order.sv inr_egress_done_queue_formal.sv
+depth4: read_slang -G DEPTH=4 --top inr_egress_done_queue_formal inr_pkg.sv inr_formal_reset.sv inr_formal_order.sv inr_egress_done_queue_formal.sv
 prep -top inr_egress_done_queue_formal
 
 [files]
 ../../rtl/inr_pkg.sv
 ../../rtl/inr_egress_done_queue.sv
 inr_formal_reset.sv
+inr_formal_order.sv
 inr_egress_done_queue_formal.sv

@@ -67,8 +67,6 @@ module inr_egress_done_queue_formal
   // Shadow count and tracked report
   // ============================================================================
 
-  logic                      track;
-  send_done_t                track_data;
   logic                      tracking_r;
   logic       [SHADOW_W-1:0] ahead_r;
   send_done_t                tracked_r;
@@ -77,34 +75,26 @@ module inr_egress_done_queue_formal
 
   // Either write port may carry the tracked report. A drop goes in ahead of
   // a context report of the same cycle.
-  assign track      = !tracking_r && i_pick && (i_pick_ctx ? i_ctx_valid : i_drop_valid);
-  assign track_data = i_pick_ctx ? i_ctx : i_drop;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expected_r <= '0;
-      tracking_r <= 1'b0;
-      ahead_r    <= '0;
-    end else begin
-      expected_r <= expected_r + pushes - SHADOW_W'(pop);
-
-      if (tracking_r && pop) begin
-        if (ahead_r == '0) tracking_r <= 1'b0;
-        else ahead_r <= ahead_r - 1'b1;
-      end
-
-      if (track) begin
-        tracking_r <= 1'b1;
-        ahead_r    <= expected_r - SHADOW_W'(pop) + SHADOW_W'(i_pick_ctx && i_drop_valid);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (track) tracked_r <= track_data;
-    stalled_r      <= i_rst_n && o_valid && !i_ready;
-    stalled_data_r <= o_data;
-  end
+  inr_formal_order #(
+      .COUNT_W(SHADOW_W),
+      .T      (send_done_t)
+  ) u_order (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pushes      (pushes),
+      .i_pop         (pop),
+      .i_track       (i_pick && (i_pick_ctx ? i_ctx_valid : i_drop_valid)),
+      .i_pushed_ahead(SHADOW_W'(i_pick_ctx && i_drop_valid)),
+      .i_track_data  (i_pick_ctx ? i_ctx : i_drop),
+      .i_head_valid  (o_valid),
+      .i_head        (o_data),
+      .o_count       (expected_r),
+      .o_tracking    (tracking_r),
+      .o_ahead       (ahead_r),
+      .o_tracked     (tracked_r),
+      .o_held        (stalled_r),
+      .o_held_head   (stalled_data_r)
+  );
 
   // ============================================================================
   // Properties

@@ -22,9 +22,9 @@ abc pdr
 depth2: read_slang --ignore-assertions -G RETRIES=1 -G DEPTH=2 --top inr_egress_pending inr_pkg.sv inr_egress_pkg.sv inr_ram_1r1w.sv inr_egress_pending.sv
 depth3: read_slang --ignore-assertions -G RETRIES=1 -G DEPTH=3 --top inr_egress_pending inr_pkg.sv inr_egress_pkg.sv inr_ram_1r1w.sv inr_egress_pending.sv
 depth4: read_slang --ignore-assertions -G RETRIES=1 -G DEPTH=4 --top inr_egress_pending inr_pkg.sv inr_egress_pkg.sv inr_ram_1r1w.sv inr_egress_pending.sv
-depth2: read_slang -G RETRIES=1 -G DEPTH=2 --top inr_egress_pending_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_egress_pending_formal.sv
-depth3: read_slang -G RETRIES=1 -G DEPTH=3 --top inr_egress_pending_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_egress_pending_formal.sv
-depth4: read_slang -G RETRIES=1 -G DEPTH=4 --top inr_egress_pending_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_egress_pending_formal.sv
+depth2: read_slang -G RETRIES=1 -G DEPTH=2 --top inr_egress_pending_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_formal_order.sv inr_egress_pending_formal.sv
+depth3: read_slang -G RETRIES=1 -G DEPTH=3 --top inr_egress_pending_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_formal_order.sv inr_egress_pending_formal.sv
+depth4: read_slang -G RETRIES=1 -G DEPTH=4 --top inr_egress_pending_formal inr_pkg.sv inr_egress_pkg.sv inr_formal_reset.sv inr_formal_order.sv inr_egress_pending_formal.sv
 prep -top inr_egress_pending_formal
 
 [files]
@@ -33,4 +33,5 @@ prep -top inr_egress_pending_formal
 ../../rtl/inr_egress_pending.sv
 inr_ram_1r1w.sv
 inr_formal_reset.sv
+inr_formal_order.sv
 inr_egress_pending_formal.sv

@@ -64,31 +64,26 @@ module inr_fault_queue_formal
   logic                held_r;
   fault_t              held_head_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expected_r <= '0;
-      tracking_r <= 1'b0;
-      ahead_r    <= '0;
-    end else begin
-      expected_r <= expected_r + SHADOW_W'(i_push) - SHADOW_W'(i_pop);
-
-      if (tracking_r && i_pop) begin
-        if (ahead_r == '0) tracking_r <= 1'b0;
-        else ahead_r <= ahead_r - 1'b1;
-      end
-
-      if (!tracking_r && i_push && i_pick) begin
-        tracking_r <= 1'b1;
-        ahead_r    <= expected_r - SHADOW_W'(i_pop);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!tracking_r && i_push && i_pick) tracked_r <= i_record;
-    held_r      <= i_rst_n && o_head_valid && !i_pop;
-    held_head_r <= o_head;
-  end
+  inr_formal_order #(
+      .COUNT_W(SHADOW_W),
+      .T      (fault_t)
+  ) u_order (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pushes      (SHADOW_W'(i_push)),
+      .i_pop         (i_pop),
+      .i_track       (i_push && i_pick),
+      .i_pushed_ahead('0),
+      .i_track_data  (i_record),
+      .i_head_valid  (o_head_valid),
+      .i_head        (o_head),
+      .o_count       (expected_r),
+      .o_tracking    (tracking_r),
+      .o_ahead       (ahead_r),
+      .o_tracked     (tracked_r),
+      .o_held        (held_r),
+      .o_held_head   (held_head_r)
+  );
 
   // ============================================================================
   // Properties

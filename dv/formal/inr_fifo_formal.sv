@@ -65,33 +65,26 @@ module inr_fifo_formal #(
   assign push = i_valid && o_ready;
   assign pop  = o_valid && i_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expected_r <= '0;
-      tracking_r <= 1'b0;
-      ahead_r    <= '0;
-    end else begin
-      expected_r <= expected_r + SHADOW_W'(push) - SHADOW_W'(pop);
-
-      if (tracking_r && pop) begin
-        if (ahead_r == '0) tracking_r <= 1'b0;
-        else ahead_r <= ahead_r - 1'b1;
-      end
-
-      // Any push may be the one tracked. Its place is the entries left
-      // ahead of it after this edge.
-      if (!tracking_r && push && i_pick) begin
-        tracking_r <= 1'b1;
-        ahead_r    <= expected_r - SHADOW_W'(pop);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!tracking_r && push && i_pick) tracked_r <= i_data;
-    stalled_r      <= i_rst_n && o_valid && !i_ready;
-    stalled_data_r <= o_data;
-  end
+  inr_formal_order #(
+      .COUNT_W(SHADOW_W),
+      .T      (logic [DATA_W-1:0])
+  ) u_order (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pushes      (SHADOW_W'(push)),
+      .i_pop         (pop),
+      .i_track       (push && i_pick),
+      .i_pushed_ahead('0),
+      .i_track_data  (i_data),
+      .i_head_valid  (o_valid),
+      .i_head        (o_data),
+      .o_count       (expected_r),
+      .o_tracking    (tracking_r),
+      .o_ahead       (ahead_r),
+      .o_tracked     (tracked_r),
+      .o_held        (stalled_r),
+      .o_held_head   (stalled_data_r)
+  );
 
   // ============================================================================
   // Properties
