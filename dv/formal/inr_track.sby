@@ -50,14 +50,14 @@ smtbmc bitwuzla
 # implications read_slang rejects, and the harness read next instantiates them
 decide: read_slang --ignore-assertions --top inr_track_decide inr_pkg.sv inr_pipe_pkg.sv inr_track_window.sv inr_track_decide.sv
 reach: read_slang --ignore-assertions --top inr_track_decide inr_pkg.sv inr_pipe_pkg.sv inr_track_window.sv inr_track_decide.sv
-decide: read_slang -G TRACK_SLOTS=4 --top inr_track_decide_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_decide_formal.sv
-reach: read_slang -G TRACK_SLOTS=4 --top inr_track_decide_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_decide_formal.sv
+decide: read_slang -G TRACK_SLOTS=4 --top inr_track_decide_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_table_model.sv inr_track_decide_formal.sv
+reach: read_slang -G TRACK_SLOTS=4 --top inr_track_decide_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_table_model.sv inr_track_decide_formal.sv
 decide: prep -top inr_track_decide_formal
 reach: prep -top inr_track_decide_formal
 pipe: read_slang --ignore-assertions -G TRACK_SLOTS=2 --top inr_track inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_fifo.sv inr_track_window.sv inr_track_decide.sv inr_track_ctrl.sv inr_track.sv
 pipe_reach: read_slang --ignore-assertions -G TRACK_SLOTS=2 --top inr_track inr_pkg.sv inr_pipe_pkg.sv inr_ram_1r1w.sv inr_fifo.sv inr_track_window.sv inr_track_decide.sv inr_track_ctrl.sv inr_track.sv
-pipe: read_slang -G TRACK_SLOTS=2 --top inr_track_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_formal.sv
-pipe_reach: read_slang -G TRACK_SLOTS=2 --top inr_track_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_formal.sv
+pipe: read_slang -G TRACK_SLOTS=2 --top inr_track_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_table_model.sv inr_track_formal.sv
+pipe_reach: read_slang -G TRACK_SLOTS=2 --top inr_track_formal inr_pkg.sv inr_pipe_pkg.sv inr_formal_reset.sv inr_track_table_model.sv inr_track_formal.sv
 pipe: prep -top inr_track_formal
 pipe_reach: prep -top inr_track_formal
 
@@ -71,5 +71,6 @@ inr_ram_1r1w.sv
 ../../rtl/inr_track_ctrl.sv
 ../../rtl/inr_track.sv
 inr_formal_reset.sv
+inr_track_table_model.sv
 inr_track_formal.sv
 inr_track_decide_formal.sv

@@ -64,118 +64,56 @@ module inr_track_decide_formal
   end
 
   // ============================================================================
-  // Group configuration
+  // Events and slot table
   // ============================================================================
 
-  // One group, whose children mask is the same in every create. The register
-  // has no reset and holds, so it starts at any value and keeps it.
-  logic [USED_RANKS-1:0] children_r;
-
-  always_ff @(posedge i_clk) children_r <= children_r;
-
-  function automatic child_count_t popcount(input logic [USED_RANKS-1:0] mask);
-    child_count_t count;
-    count = '0;
-    for (int rank = 0; rank < USED_RANKS; rank++) count = count + child_count_t'(mask[rank]);
-    return count;
-  endfunction
-
-  // ============================================================================
-  // Tables
-  // ============================================================================
-
-  ctx_entry_t                     ctx_r;
-  track_entry_t [TRACK_SLOTS-1:0] track_r;
+  // One group, whose children mask is the same in every create
+  logic                           issue;
+  evt_t                           evt;
+  logic         [ USED_RANKS-1:0] children_r;
+  child_count_t                   child_total;
+  logic                           alloc;
+  logic                           free;
+  logic         [ SLOT_SEL_W-1:0] alloc_index;
+  logic         [ SLOT_SEL_W-1:0] free_index;
   logic         [TRACK_SLOTS-1:0] owned_r;
   gen_t         [TRACK_SLOTS-1:0] gen_r;
   logic         [TRACK_SLOTS-1:0] release_pending_r;
+  decide_t                        decided;
+  ctx_entry_t                     ctx_r;
+  track_entry_t [TRACK_SLOTS-1:0] track_r;
   quota_t                         unreserved_r;
 
-  // ============================================================================
-  // Event
-  // ============================================================================
+  assign issue       = i_rst_n && i_evt_valid;
+  assign alloc       = issue && decided.alloc;
+  assign free        = issue && decided.free_valid;
+  assign alloc_index = decided.alloc_slot.slot[SLOT_SEL_W-1:0];
+  assign free_index  = decided.free_slot.slot[SLOT_SEL_W-1:0];
 
-  logic                           issue;
-  evt_t                           evt;
-  slot_t                          slot;
+  inr_track_table_model #(
+      .TRACK_SLOTS(TRACK_SLOTS),
+      .USED_GROUPS(1),
+      .USED_RANKS (USED_RANKS)
+  ) u_model (
+      .*,
+      .i_issue          (issue),
+      .i_group          (1'b0),
+      .i_alloc          (alloc),
+      .i_alloc_index    (alloc_index),
+      .i_free           (free),
+      .i_free_index     (free_index),
+      .i_release        (issue && decided.release_valid),
+      .i_release_index  (decided.release_slot[SLOT_SEL_W-1:0]),
+      .o_evt            (evt),
+      .o_children       (children_r),
+      .o_child_count    (child_total),
+      .o_owned          (owned_r),
+      .o_gen            (gen_r),
+      .o_release_pending(release_pending_r)
+  );
 
-  assign issue = i_rst_n && i_evt_valid;
-  assign slot  = slot_t'(i_slot);
-
-  // Fields that a source does not carry are zero, as the context unit grants
-  // them
+  // The retry budget is limited to the number of retry deadlines
   always_comb begin
-    evt      = '0;
-    evt.kind = i_kind;
-    unique case (i_kind)
-      EVT_RELEASE: evt.slot = slot;
-      EVT_CHECK:   ;
-      EVT_DONE: begin
-        evt.seq       = i_seq;
-        evt.slot      = slot;
-        evt.gen       = i_gen;
-        evt.send_kind = i_send_kind;
-        evt.sent      = i_sent;
-        evt.poisoned  = i_poisoned;
-        evt.flags     = i_flags;
-      end
-      EVT_SLOT: begin
-        evt.seq      = i_seq;
-        evt.slot     = slot;
-        evt.gen      = i_gen;
-        evt.slot_evt = i_slot_evt;
-      end
-      EVT_TIMER: begin
-        evt.seq   = i_seq;
-        evt.slot  = slot;
-        evt.gen   = i_gen;
-        evt.timer = i_timer;
-      end
-      EVT_CMD: begin
-        evt.seq         = i_seq;
-        evt.cmd         = i_cmd;
-        evt.children    = rank_mask_t'(children_r);
-        evt.child_count = popcount(children_r);
-        evt.parent_port = i_parent_port;
-        evt.up_rank     = i_up_rank;
-        evt.root        = i_root;
-        evt.dtype       = i_dtype;
-        evt.op          = i_op;
-        evt.quota       = i_quota;
-      end
-      EVT_HDR: begin
-        evt.port        = i_port;
-        evt.seq         = i_seq;
-        evt.rank        = rank_t'(i_rank);
-        evt.opcode      = i_opcode;
-        evt.down        = i_down;
-        evt.dtype       = i_dtype;
-        evt.op          = i_op;
-        evt.flags       = i_flags;
-        evt.elem_count  = i_elem_count;
-        evt.nack_reason = i_nack_reason;
-      end
-      default:     ;
-    endcase
-  end
-
-  // Sources send only their own codes. The ingress drops unknown opcodes and
-  // types. A release event names a slot that a write-back released. The
-  // retry budget is limited to the number of retry deadlines.
-  always_comb begin
-    m_kind_known :
-    assume (!issue || i_kind inside {EVT_RELEASE, EVT_DONE, EVT_SLOT, EVT_TIMER, EVT_CMD, EVT_HDR, EVT_CHECK});
-    m_opcode_known :
-    assume (!issue || i_kind != EVT_HDR
-        || i_opcode inside {OPC_CONTRIBUTION, OPC_RESULT, OPC_RETX_REQUEST, OPC_ABORT, OPC_NACK});
-    m_dtype_known : assume (!issue || i_kind != EVT_HDR || 3'(i_dtype) <= 3'(DT_INT32));
-    m_send_kind_known : assume (!issue || i_kind != EVT_DONE || 3'(i_send_kind) <= 3'(SEND_RESEND));
-    m_slot_evt_known :
-    assume (!issue || i_kind != EVT_SLOT || i_slot_evt inside {SLOT_EVT_POISON, SLOT_EVT_TRUNCATED});
-    m_timer_known : assume (!issue || i_kind != EVT_TIMER || 3'(i_timer) <= 3'(TIMER_GROUP));
-    m_cmd_known :
-    assume (!issue || i_kind != EVT_CMD || i_cmd inside {CMD_CREATE, CMD_DESTROY, CMD_QUERY});
-    m_release_known : assume (!issue || i_kind != EVT_RELEASE || release_pending_r[i_slot]);
     m_budget_bound : assume (i_retry_budget <= retry_count_t'(RETRY_DEADLINES));
   end
 
@@ -256,8 +194,7 @@ module inr_track_decide_formal
   // Decision
   // ============================================================================
 
-  decide_t decided;
-  quota_t  unreserved_nxt;
+  quota_t unreserved_nxt;
 
   inr_track_decide u_decide (
       .i_clk             (i_clk),
@@ -279,35 +216,15 @@ module inr_track_decide_formal
   // Write-back
   // ============================================================================
 
-  logic                  alloc;
-  logic                  free;
-  logic [SLOT_SEL_W-1:0] alloc_index;
-  logic [SLOT_SEL_W-1:0] free_index;
-
-  assign alloc       = issue && decided.alloc;
-  assign free        = issue && decided.free_valid;
-  assign alloc_index = decided.alloc_slot.slot[SLOT_SEL_W-1:0];
-  assign free_index  = decided.free_slot.slot[SLOT_SEL_W-1:0];
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_r             <= '0;
-      track_r           <= '0;
-      owned_r           <= '0;
-      gen_r             <= '0;
-      release_pending_r <= '0;
-      unreserved_r      <= quota_t'(TRACK_SLOTS);
+      ctx_r        <= '0;
+      track_r      <= '0;
+      unreserved_r <= quota_t'(TRACK_SLOTS);
     end else if (issue) begin
       if (decided.ctx_write) ctx_r <= decided.ctx;
       if (decided.track_write) track_r[decided.track_slot[SLOT_SEL_W-1:0]] <= decided.track;
       unreserved_r <= unreserved_nxt;
-      if (evt.kind == EVT_RELEASE) release_pending_r[i_slot] <= 1'b0;
-      if (decided.release_valid) release_pending_r[decided.release_slot[SLOT_SEL_W-1:0]] <= 1'b1;
-      if (alloc) owned_r[alloc_index] <= 1'b1;
-      if (free) begin
-        owned_r[free_index] <= 1'b0;
-        gen_r[free_index]   <= gen_r[free_index] + 1'b1;
-      end
     end
   end
 
@@ -441,9 +358,12 @@ module inr_track_decide_formal
     end
   end
 
-  child_count_t child_total;
-
-  assign child_total = popcount(children_r);
+  function automatic child_count_t popcount(input logic [USED_RANKS-1:0] mask);
+    child_count_t count;
+    count = '0;
+    for (int rank = 0; rank < USED_RANKS; rank++) count = count + child_count_t'(mask[rank]);
+    return count;
+  endfunction
 
   always_comb begin
     a_group_known :

@@ -112,131 +112,59 @@ module inr_track_formal
   );
 
   // ============================================================================
-  // Group configuration
+  // Events as the context unit grants them, and the slot table
   // ============================================================================
 
-  // Each group keeps one children mask over the trace, so the mask that an
-  // operation is measured against is known without reading the design. The
-  // register has no reset and holds, so it starts at any value and keeps it.
-  logic [USED_GROUPS-1:0][USED_RANKS-1:0] children_r;
+  logic                                           issue;
+  evt_t                                           evt;
+  logic         [USED_GROUPS-1:0][USED_RANKS-1:0] group_children;
+  child_count_t [USED_GROUPS-1:0]                 child_count;
+  logic                                           alloc;
+  logic                                           free;
+  logic         [ SLOT_SEL_W-1:0]                 alloc_index;
+  logic         [ SLOT_SEL_W-1:0]                 free_index;
+  logic         [TRACK_SLOTS-1:0]                 owned_r;
+  logic         [TRACK_SLOTS-1:0]                 returning_r;
+  gen_t         [TRACK_SLOTS-1:0]                 gen_r;
+  logic         [TRACK_SLOTS-1:0]                 release_pending_r;
 
-  always_ff @(posedge i_clk) children_r <= children_r;
-
-  function automatic child_count_t popcount(input logic [USED_RANKS-1:0] mask);
-    child_count_t count;
-    count = '0;
-    for (int rank = 0; rank < USED_RANKS; rank++) count = count + child_count_t'(mask[rank]);
-    return count;
-  endfunction
-
-  // ============================================================================
-  // Slot states of the free list
-  // ============================================================================
-
-  logic                   alloc;
-  logic                   free;
-  logic [ SLOT_SEL_W-1:0] alloc_index;
-  logic [ SLOT_SEL_W-1:0] free_index;
-  logic [TRACK_SLOTS-1:0] owned_r;
-  logic [TRACK_SLOTS-1:0] returning_r;
-  gen_t [TRACK_SLOTS-1:0] gen_r;
-  logic [TRACK_SLOTS-1:0] release_pending_r;
-
+  assign issue       = i_rst_n && o_init_done && i_evt_valid;
   assign alloc       = o_op_valid && o_op.alloc;
   assign free        = o_op_valid && o_op.free;
   assign alloc_index = o_op.slot[SLOT_SEL_W-1:0];
   assign free_index  = o_op.slot[SLOT_SEL_W-1:0];
 
-  // ============================================================================
-  // Events as the context unit grants them
-  // ============================================================================
+  inr_track_table_model #(
+      .TRACK_SLOTS(TRACK_SLOTS),
+      .USED_GROUPS(USED_GROUPS),
+      .USED_RANKS (USED_RANKS)
+  ) u_model (
+      .*,
+      .i_issue          (issue),
+      .i_alloc          (alloc),
+      .i_alloc_index    (alloc_index),
+      .i_free           (free),
+      .i_free_index     (free_index),
+      .i_release        (o_wb_valid && o_wb.release_slot),
+      .i_release_index  (o_wb.slot[SLOT_SEL_W-1:0]),
+      .o_evt            (evt),
+      .o_children       (group_children),
+      .o_child_count    (child_count),
+      .o_owned          (owned_r),
+      .o_gen            (gen_r),
+      .o_release_pending(release_pending_r)
+  );
 
-  logic   issue;
-  evt_t   evt;
-  group_t group;
-  slot_t  slot;
-
-  assign issue = i_rst_n && o_init_done && i_evt_valid;
-  assign group = group_t'(i_group);
-  assign slot  = slot_t'(i_slot);
-
-  // Fields that a source does not carry are zero
-  always_comb begin
-    evt      = '0;
-    evt.kind = i_kind;
-    unique case (i_kind)
-      EVT_RELEASE: evt.slot = slot;
-      EVT_CHECK:   evt.group = group;
-      EVT_DONE: begin
-        evt.group     = group;
-        evt.seq       = i_seq;
-        evt.slot      = slot;
-        evt.gen       = i_gen;
-        evt.send_kind = i_send_kind;
-        evt.sent      = i_sent;
-        evt.poisoned  = i_poisoned;
-        evt.flags     = i_flags;
+  // A freed slot waits in the return queue until the free list lets it go
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      returning_r <= '0;
+    end else begin
+      for (int index = 0; index < TRACK_SLOTS; index++) begin
+        if (i_return[index]) returning_r[index] <= 1'b0;
       end
-      EVT_SLOT: begin
-        evt.group    = group;
-        evt.seq      = i_seq;
-        evt.slot     = slot;
-        evt.gen      = i_gen;
-        evt.slot_evt = i_slot_evt;
-      end
-      EVT_TIMER: begin
-        evt.group = group;
-        evt.seq   = i_seq;
-        evt.slot  = slot;
-        evt.gen   = i_gen;
-        evt.timer = i_timer;
-      end
-      EVT_CMD: begin
-        evt.group       = group;
-        evt.seq         = i_seq;
-        evt.cmd         = i_cmd;
-        evt.children    = rank_mask_t'(children_r[i_group]);
-        evt.child_count = popcount(children_r[i_group]);
-        evt.parent_port = i_parent_port;
-        evt.up_rank     = i_up_rank;
-        evt.root        = i_root;
-        evt.dtype       = i_dtype;
-        evt.op          = i_op;
-        evt.quota       = i_quota;
-      end
-      EVT_HDR: begin
-        evt.port        = i_port;
-        evt.group       = group;
-        evt.seq         = i_seq;
-        evt.rank        = rank_t'(i_rank);
-        evt.opcode      = i_opcode;
-        evt.down        = i_down;
-        evt.dtype       = i_dtype;
-        evt.op          = i_op;
-        evt.flags       = i_flags;
-        evt.elem_count  = i_elem_count;
-        evt.nack_reason = i_nack_reason;
-      end
-      default:     ;
-    endcase
-  end
-
-  // Sources send only their own codes. The ingress drops unknown opcodes and
-  // types. A release event names a slot that a write-back released.
-  always_comb begin
-    m_kind_known :
-    assume (!issue || i_kind inside {EVT_RELEASE, EVT_DONE, EVT_SLOT, EVT_TIMER, EVT_CMD, EVT_HDR, EVT_CHECK});
-    m_opcode_known :
-    assume (!issue || i_kind != EVT_HDR
-        || i_opcode inside {OPC_CONTRIBUTION, OPC_RESULT, OPC_RETX_REQUEST, OPC_ABORT, OPC_NACK});
-    m_dtype_known : assume (!issue || i_kind != EVT_HDR || 3'(i_dtype) <= 3'(DT_INT32));
-    m_send_kind_known : assume (!issue || i_kind != EVT_DONE || 3'(i_send_kind) <= 3'(SEND_RESEND));
-    m_slot_evt_known :
-    assume (!issue || i_kind != EVT_SLOT || i_slot_evt inside {SLOT_EVT_POISON, SLOT_EVT_TRUNCATED});
-    m_timer_known : assume (!issue || i_kind != EVT_TIMER || 3'(i_timer) <= 3'(TIMER_GROUP));
-    m_cmd_known :
-    assume (!issue || i_kind != EVT_CMD || i_cmd inside {CMD_CREATE, CMD_DESTROY, CMD_QUERY});
-    m_release_known : assume (!issue || i_kind != EVT_RELEASE || release_pending_r[i_slot]);
+      if (free) returning_r[free_index] <= 1'b1;
+    end
   end
 
   // ============================================================================
@@ -323,35 +251,6 @@ module inr_track_formal
   end
 
   // ============================================================================
-  // Slot ownership, generations and release requests
-  // ============================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owned_r           <= '0;
-      returning_r       <= '0;
-      gen_r             <= '0;
-      release_pending_r <= '0;
-    end else begin
-      for (int index = 0; index < TRACK_SLOTS; index++) begin
-        if (i_return[index]) returning_r[index] <= 1'b0;
-        if (issue && i_kind == EVT_RELEASE && i_slot == SLOT_SEL_W'(index)) begin
-          release_pending_r[index] <= 1'b0;
-        end
-      end
-      if (alloc) owned_r[alloc_index] <= 1'b1;
-      if (free) begin
-        owned_r[free_index]     <= 1'b0;
-        returning_r[free_index] <= 1'b1;
-        gen_r[free_index]       <= gen_r[free_index] + 1'b1;
-      end
-      if (o_wb_valid && o_wb.release_slot) begin
-        release_pending_r[o_wb.slot[SLOT_SEL_W-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  // ============================================================================
   // Events in the decision and write-back stages
   // ============================================================================
 
@@ -406,7 +305,7 @@ module inr_track_formal
   assign watch_seq = start ? o_op.seq : watch_seq_r;
   assign merged = start ? '0 : merged_r;
   assign completed = start ? 1'b0 : completed_r;
-  assign children = children_r[watch_group[0]];
+  assign children = group_children[watch_group[0]];
   assign out_rank = out_evt_r.rank[RANK_SEL_W-1:0];
   assign merged_after = merged | (USED_RANKS'(1) << out_rank);
 
@@ -476,7 +375,7 @@ module inr_track_formal
   // Reachability of a completion, and of the next sequence number opening
   // at the watched operation's window entry after the window has moved
   always_comb begin
-    c_complete : cover (i_rst_n && completion_watched && popcount(children) > 1);
+    c_complete : cover (i_rst_n && completion_watched && child_count[watch_group[0]] > 1);
     c_next_at_entry :
     cover (i_rst_n && watching_r && alloc && o_op.group == watch_group_r
         && o_op.seq == watch_seq_r + seq_t'(WINDOW));
