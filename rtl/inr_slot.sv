@@ -56,13 +56,11 @@ module inr_slot
   // Free list
   // ============================================================================
 
-  logic                        alloc;
-  logic                        free;
-  logic       [     PORTS-1:0] released;
-  logic       [CANDIDATES-1:0] cand_valid;
-  slot_gen_t  [CANDIDATES-1:0] cand;
-  logic                        return_valid;
-  slot_free_t                  return_slot;
+  logic                       alloc;
+  logic                       free;
+  logic      [     PORTS-1:0] released;
+  logic      [CANDIDATES-1:0] cand_valid;
+  slot_gen_t [CANDIDATES-1:0] cand;
 
   assign alloc = i_op_valid && i_op.alloc;
   assign free  = i_op_valid && i_op.free;
@@ -77,20 +75,18 @@ module inr_slot
       .SLOT_COUNT(SLOT_COUNT),
       .DELIVERY_W(DELIVERY_W)
   ) u_free (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_sweep       (sweep_r),
-      .i_sweep_slot  (sweep_slot_r),
-      .i_alloc       (alloc),
-      .i_alloc_slot  (i_op.slot),
-      .i_free        (free),
-      .i_free_slot   ('{slot: i_op.slot, gen: i_op.gen}),
-      .i_released    (released),
-      .i_delivered   (i_delivered),
-      .o_cand_valid  (cand_valid),
-      .o_cand        (cand),
-      .o_return_valid(return_valid),
-      .o_return      (return_slot)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sweep     (sweep_r),
+      .i_sweep_slot(sweep_slot_r),
+      .i_alloc     (alloc),
+      .i_alloc_slot(i_op.slot),
+      .i_free      (free),
+      .i_free_slot ('{slot: i_op.slot, gen: i_op.gen}),
+      .i_released  (released),
+      .i_delivered (i_delivered),
+      .o_cand_valid(cand_valid),
+      .o_cand      (cand)
   );
 
   // The banks take the next generation at the free rather than at the
@@ -148,10 +144,21 @@ module inr_slot
   // Shadow state of every slot. A slot is owned from its allocation to its
   // free, and returning from its free until the return queue lets it go.
   // The banks hear of the free in between.
-  logic [SLOT_COUNT-1:0] owned_r;
-  logic [SLOT_COUNT-1:0] returning_r;
-  logic [SLOT_COUNT-1:0] banks_told_r;
-  gen_t                  free_gen_r   [SLOT_COUNT];
+  logic       [SLOT_COUNT-1:0] owned_r;
+  logic       [SLOT_COUNT-1:0] returning_r;
+  logic       [SLOT_COUNT-1:0] banks_told_r;
+  gen_t                        free_gen_r     [SLOT_COUNT];
+
+  // Returns come from the free list's return queue by name, a cycle after
+  // it advances
+  logic                        return_valid_r;
+  slot_free_t                  return_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) return_valid_r <= 1'b0;
+    else return_valid_r <= u_free.advance;
+    return_slot_r <= '{slot: u_free.head.slot.slot, gen: u_free.head.slot.gen};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,9 +168,9 @@ module inr_slot
     end else begin
       if (alloc) owned_r[i_op.slot] <= 1'b1;
       if (free) owned_r[i_op.slot] <= 1'b0;
-      if (return_valid) returning_r[return_slot.slot] <= 1'b0;
+      if (return_valid_r) returning_r[return_slot_r.slot] <= 1'b0;
       if (free) returning_r[i_op.slot] <= 1'b1;
-      if (return_valid) banks_told_r[return_slot.slot] <= 1'b0;
+      if (return_valid_r) banks_told_r[return_slot_r.slot] <= 1'b0;
       if (o_free_valid) banks_told_r[o_free.slot] <= 1'b1;
     end
   end
@@ -178,8 +185,8 @@ module inr_slot
 
   a_bank_free_before_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      return_valid |-> banks_told_r[return_slot.slot] &&
-      free_gen_r[return_slot.slot] == return_slot.gen);
+      return_valid_r |-> banks_told_r[return_slot_r.slot] &&
+      free_gen_r[return_slot_r.slot] == return_slot_r.gen);
 
   a_alloc_unowned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

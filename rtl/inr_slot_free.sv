@@ -9,20 +9,18 @@ module inr_slot_free
     parameter int SLOT_COUNT = SLOTS,
     parameter int DELIVERY_W = 16
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_sweep,
-    input  slot_t                       i_sweep_slot,
-    input  logic                        i_alloc,
-    input  slot_t                       i_alloc_slot,
-    input  logic                        i_free,
-    input  slot_gen_t                   i_free_slot,
-    input  logic       [     PORTS-1:0] i_released,
-    input  logic       [     PORTS-1:0] i_delivered,
-    output logic       [CANDIDATES-1:0] o_cand_valid,
-    output slot_gen_t  [CANDIDATES-1:0] o_cand,
-    output logic                        o_return_valid,
-    output slot_free_t                  o_return
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_sweep,
+    input  slot_t                      i_sweep_slot,
+    input  logic                       i_alloc,
+    input  slot_t                      i_alloc_slot,
+    input  logic                       i_free,
+    input  slot_gen_t                  i_free_slot,
+    input  logic      [     PORTS-1:0] i_released,
+    input  logic      [     PORTS-1:0] i_delivered,
+    output logic      [CANDIDATES-1:0] o_cand_valid,
+    output slot_gen_t [CANDIDATES-1:0] o_cand
 );
 
   // The ring holds every slot exactly once. Positions from read_r to wait_r
@@ -156,13 +154,6 @@ module inr_slot_free
   end
 
   assign advance = waiting && (&reached);
-
-  // Slot leaves the return queue
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_return_valid <= 1'b0;
-    else o_return_valid <= advance;
-    o_return <= '{slot: head.slot.slot, gen: head.slot.gen};
-  end
 
   // ============================================================================
   // Prefetch of free slots

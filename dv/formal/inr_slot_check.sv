@@ -219,11 +219,14 @@ module inr_slot_check
 
 endmodule
 
-// The ring pointers and prefetch level come from the free list by name
+// The ring pointers and prefetch level come from the free list by name, and
+// the returns from the unit's own registered copy of the queue advance
 bind inr_slot inr_slot_check #(
     .SLOT_COUNT(SLOT_COUNT)
 ) u_slot_check (
     .*,
+    .return_valid    (return_valid_r),
+    .return_slot     (return_slot_r),
     .tail_r          (u_free.tail_r),
     .wait_r          (u_free.wait_r),
     .read_r          (u_free.read_r),

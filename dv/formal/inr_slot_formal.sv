@@ -44,8 +44,8 @@ module inr_slot_formal
   logic       [PORTS-1:0] trunc_ready;
   logic                   owned_evt_valid;
   owned_evt_t             owned_evt;
-  logic                   free_valid;
-  slot_free_t             free;
+  logic                   return_valid_r;
+  slot_free_t             return_slot_r;
   logic                   bank_free_valid;
   slot_free_t             bank_free;
 
@@ -77,10 +77,14 @@ module inr_slot_formal
       .o_free           (bank_free)
   );
 
-  // The returns are taken inside the unit, because its free output reaches
-  // the banks at the free, ahead of the return
-  assign free_valid = u_slot.return_valid;
-  assign free       = u_slot.return_slot;
+  // Returns are taken from the free list's return queue by name, a cycle
+  // after it advances, because the unit's free output reaches the banks at
+  // the free, ahead of the return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) return_valid_r <= 1'b0;
+    else return_valid_r <= u_slot.u_free.advance;
+    return_slot_r <= '{slot: u_slot.u_free.head.slot.slot, gen: u_slot.u_free.head.slot.gen};
+  end
 
   // ============================================================================
   // Reset
@@ -114,7 +118,7 @@ module inr_slot_formal
     end else begin
       if (alloc) owned_r[i_op.slot] <= 1'b1;
       if (release_op) owned_r[i_op.slot] <= 1'b0;
-      if (free_valid) returning_r[free.slot] <= 1'b0;
+      if (return_valid_r) returning_r[return_slot_r.slot] <= 1'b0;
       if (release_op) returning_r[i_op.slot] <= 1'b1;
     end
   end
@@ -239,7 +243,8 @@ module inr_slot_formal
 
   a_return_once :
   assert property (@(posedge i_clk)
-      !i_rst_n || !free_valid || (free.slot < SLOT_COUNT && returning_r[free.slot]));
+      !i_rst_n || !return_valid_r
+      || (return_slot_r.slot < SLOT_COUNT && returning_r[return_slot_r.slot]));
 
   a_slots_conserved :
   assert property (@(posedge i_clk)
@@ -247,7 +252,7 @@ module inr_slot_formal
 
   a_returns_counted :
   assert property (@(posedge i_clk)
-      !i_rst_n || returning_count == COUNT_W'(ring_returning) + COUNT_W'(free_valid));
+      !i_rst_n || returning_count == COUNT_W'(ring_returning) + COUNT_W'(return_valid_r));
 
   // ============================================================================
   // Free list invariants
@@ -300,7 +305,7 @@ module inr_slot_formal
     end
 
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      waiting[slot] = free_valid && free.slot == slot;
+      waiting[slot] = return_valid_r && return_slot_r.slot == slot;
       for (int row = 0; row < SLOT_COUNT; row++) begin
         if (in_wait[row] && ring[row].slot == slot) waiting[slot] = 1'b1;
       end

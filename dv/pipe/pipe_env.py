@@ -520,9 +520,10 @@ class PipeBench:
         if int(dut.o_free_valid.value):
             self.check_bank_free(f.SLOT_FREE.unpack(value(dut.o_free)))
 
-        returned = dut.u_slot.u_free
-        if int(returned.o_return_valid.value):
-            self.check_return(f.SLOT_FREE.unpack(value(returned.o_return)))
+        # The unit keeps a registered copy of its return queue's advance
+        slot_unit = dut.u_slot
+        if int(slot_unit.return_valid_r.value):
+            self.check_return(f.SLOT_FREE.unpack(value(slot_unit.return_slot_r)))
 
     def check_bank_free(self, free):
         """The banks hear of a free as soon as its sends are done, ahead of the return."""
