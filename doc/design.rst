@@ -251,14 +251,33 @@ lacks the 1,172 flops of the bypass register. Both use the flow's area
 script. At 512 slots the issue-stage address drives 4,096 beat-valid flops,
 512 generations, the collision compare and 631 macros. Its paths keep at
 least 829.7 ps of slack after buffering, but wire load is not included, so
-their margin after placement is not known.
+their margin after placement is not known. Both runs predate the merge turn
+and the round-robin choice of ready entries (see Read-back and errors below),
+which have not been timed.
 
 Read-back and errors
 --------------------
 
 A read-back takes the slot of a merge at the issue stage, and its response
-leaves five cycles after its handshake. It is not ordered against merges. A
-read-back that finds a correctable error writes the corrected word back in
+leaves five cycles after its handshake. It is not ordered against merges.
+Apart from the merge turns below, only a collision-queue entry that is due
+outranks it, and the port takes no beat in a cycle that takes a read-back.
+
+To keep read-backs from holding merges back, the bank counts the cycles in a
+row in which a ready queue entry is passed over, or a beat at the port is
+refused for a read-back while the queue has room. After four such cycles the
+next cycle without a due entry is a merge turn. In a merge turn read-backs
+are refused, a ready entry issues ahead of the beat at the priority stage,
+and the port can take a beat. Ready entries are taken round robin. A beat
+with room is therefore refused for read-backs at most four cycles in a row,
+and a ready entry issues within 80 cycles (16 entries of five cycles each),
+not counting cycles in which a due entry issues. Without due entries, a
+merge that has no other op of its word in the bank raises its final-beat
+event at most 93 cycles after its handshake. The assertions a_port_wait and
+a_ready_wait check both limits. The turn is held in a register, so
+``o_rd_ready`` still depends on flops alone.
+
+A read-back that finds a correctable error writes the corrected word back in
 the write slot of the merge it displaced, and one that finds an uncorrectable
 error writes the word back with poison set and reports the slot. When an op
 of the same word is in flight, the read-back returns corrected data without
@@ -1011,6 +1030,7 @@ Truncation and excess bytes        top::test_truncated_and_overlength,
                                    ingress::test_truncation_and_overlength
 Collisions on one word             top::test_same_beat_from_two_ingresses, bank::test_hazard_stress,
                                    bank::test_lockstep_rate
+Merges behind read-backs           bank::test_merges_behind_read_backs
 Window, states and duplicates      top::test_window_edges, top::test_sequence_wraparound,
                                    top::test_duplicates, top::test_wrong_direction_every_state,
                                    pipe::test_contribution_in_every_state,

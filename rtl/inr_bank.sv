@@ -56,7 +56,7 @@ module inr_bank
   localparam int WORDS = NUM_SLOTS * WORDS_PER_SLOT_BANK;
   localparam int WORD_INDEX_W = $clog2(WORDS);
   localparam int PENDING_W = 6;
-  localparam int BUFFER_ENTRIES = QUEUE_DEPTH + BUFFER_DEPTH - COLLISION_DEPTH;
+  localparam int BUFFER_ENTRIES = QUEUE_DEPTH + BUFFER_EXTRA;
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_ENTRIES);
 
   typedef logic [WORD_INDEX_W-1:0] word_index_t;
@@ -268,6 +268,7 @@ module inr_bank
       .o_room        (room),
       .o_cmp_slot    (cmp_slot),
       .i_cmp_gen     (cmp_gen),
+      .i_port_valid  (i_beat_valid && i_rst_n),
       .i_rd_valid    (i_rd_valid && i_rst_n),
       .o_rd_ready    (collide_rd_ready),
       .i_rd          (rd_op),

@@ -21,6 +21,9 @@ module inr_bank_collide
     output slot_t o_cmp_slot,
     input  gen_t  i_cmp_gen,
 
+    // Beat offered at the port
+    input logic i_port_valid,
+
     // Read-back requests
     input  logic     i_rd_valid,
     output logic     o_rd_ready,
@@ -182,6 +185,11 @@ module inr_bank_collide
   logic          [DEPTH-1:0] queue_ready;
   queue_index_t              due_index;
   queue_index_t              ready_index;
+  queue_index_t              ready_low;
+  queue_index_t              ready_high;
+  logic                      ready_wrap;
+  queue_index_t              ready_start_r;
+  logic                      turn_r;
   logic                      pri_drop;
   logic                      pri_ok;
   logic                      pri_exact_now;
@@ -192,9 +200,12 @@ module inr_bank_collide
   logic                      pri_issue;
   logic                      pri_enqueue;
 
+  // Ready entries are taken round robin from the one after the last taken
   always_comb begin
-    due_index   = '0;
-    ready_index = '0;
+    due_index  = '0;
+    ready_low  = '0;
+    ready_high = '0;
+    ready_wrap = 1'b1;
     for (int entry = 0; entry < DEPTH; entry++) begin
       queue_due[entry] = queue_valid_r[entry] && queue_exact_r[entry] && !queue_wait_r[entry] &&
           queue_delay_r[entry] == DELAY_DUE;
@@ -203,8 +214,13 @@ module inr_bank_collide
     end
     for (int entry = DEPTH - 1; entry >= 0; entry--) begin
       if (queue_due[entry]) due_index = queue_index_t'(entry);
-      if (queue_ready[entry]) ready_index = queue_index_t'(entry);
+      if (queue_ready[entry]) ready_low = queue_index_t'(entry);
+      if (queue_ready[entry] && queue_index_t'(entry) >= ready_start_r) begin
+        ready_high = queue_index_t'(entry);
+        ready_wrap = 1'b0;
+      end
     end
+    ready_index = ready_wrap ? ready_low : ready_high;
   end
 
   assign pri_drop = pri_valid_r && (pri_stale_r || pri_empty_r || pri_r.kill || freed(
@@ -216,12 +232,14 @@ module inr_bank_collide
       (pred_kind == PRED_NONE || (pred_kind == PRED_FLIGHT && pred_age >= delay_t'(AGE_WRITE)));
 
   // An entry that is due must issue in its own cycle, so it outranks the
-  // read-back. Every other choice can wait.
-  assign o_rd_ready = queue_due == '0;
+  // read-back. In a merge turn the read-back is refused and a ready entry
+  // goes ahead of the beat at the priority stage.
+  assign o_rd_ready = queue_due == '0 && !turn_r;
 
   always_comb begin
     if (queue_due != '0) source = ISSUE_QUEUE_DUE;
-    else if (i_rd_valid) source = ISSUE_READ_BACK;
+    else if (turn_r && queue_ready != '0) source = ISSUE_QUEUE_READY;
+    else if (i_rd_valid && !turn_r) source = ISSUE_READ_BACK;
     else if (pri_exact_now) source = ISSUE_BEAT;
     else if (queue_ready != '0) source = ISSUE_QUEUE_READY;
     else if (pri_free_now) source = ISSUE_BEAT;
@@ -263,6 +281,44 @@ module inr_bank_collide
   ));
 
   // ============================================================================
+  // Merge turn
+  // ============================================================================
+
+  // A ready entry passed over, or a beat with room refused for a read-back,
+  // gives way. After QUEUE_YIELD_LIMIT such cycles in a row, the next cycle
+  // without a due entry is a merge turn. The turn is registered to keep the
+  // read-back ready free of the late valid inputs.
+  logic         port_yield;
+  logic         queue_yield;
+  logic         turn_taken;
+  yield_count_t yield_count_r;
+
+  assign port_yield  = i_port_valid && o_room && i_rd_valid && o_rd_ready;
+  assign queue_yield = queue_ready != '0 && source != ISSUE_QUEUE_READY;
+  assign turn_taken  = turn_r && queue_due == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      yield_count_r <= '0;
+      turn_r        <= 1'b0;
+      ready_start_r <= '0;
+    end else begin
+      if (turn_taken || !(port_yield || queue_yield)) begin
+        yield_count_r <= '0;
+        turn_r        <= 1'b0;
+      end else if (yield_count_r == yield_count_t'(QUEUE_YIELD_LIMIT - 1)) begin
+        turn_r <= 1'b1;
+      end else begin
+        yield_count_r <= yield_count_r + 1'b1;
+      end
+
+      if (source == ISSUE_QUEUE_READY) begin
+        ready_start_r <= ready_index == queue_index_t'(DEPTH - 1) ? '0 : ready_index + 1'b1;
+      end
+    end
+  end
+
+  // ============================================================================
   // Schedule of a beat that enters the queue
   // ============================================================================
 
@@ -277,7 +333,8 @@ module inr_bank_collide
     unique case (pred_kind)
       PRED_FLIGHT: begin
         if (pred_age == delay_t'(EXACT_AGE)) begin
-          // Lost its cycle to a read-back, so it waits for the write instead
+          // Lost its cycle to a read-back or a merge turn, so it waits for
+          // the write instead
           sched_delay = DELAY_DISPLACED;
         end else if (pred_age < delay_t'(EXACT_AGE)) begin
           sched_exact = 1'b1;
@@ -374,8 +431,41 @@ module inr_bank_collide
   // ============================================================================
 
 `ifndef SYNTHESIS
+  localparam int READY_WAIT_BOUND = DEPTH * (QUEUE_YIELD_LIMIT + 1);
+  localparam int READY_WAIT_W = $clog2(READY_WAIT_BOUND + 1);
+
   logic [DEPTH-1:0] queue_missed;
   logic [DEPTH-1:0] queue_orphan;
+
+  // Cycles that each ready entry was passed over, leaving out due issues
+  logic [ READY_WAIT_W-1:0] ready_wait_r[DEPTH];
+  logic [        DEPTH-1:0] ready_late;
+  logic [  YIELD_COUNT_W:0] port_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < DEPTH; entry++) ready_wait_r[entry] <= '0;
+      port_wait_r <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (pri_enqueue && alloc_index == queue_index_t'(entry)) begin
+          ready_wait_r[entry] <= '0;
+        end else if (queue_ready[entry] && source != ISSUE_QUEUE_DUE &&
+                     !(pick_valid && pick_index == queue_index_t'(entry)) &&
+                     ready_wait_r[entry] != READY_WAIT_W'(READY_WAIT_BOUND)) begin
+          ready_wait_r[entry] <= ready_wait_r[entry] + 1'b1;
+        end
+      end
+      if (!port_yield) port_wait_r <= '0;
+      else if (!(&port_wait_r)) port_wait_r <= port_wait_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      ready_late[entry] = 32'(ready_wait_r[entry]) >= READY_WAIT_BOUND;
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
@@ -406,6 +496,15 @@ module inr_bank_collide
   a_rd_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid && o_rd_ready |-> o_issue_valid && o_issue.read_back);
+  a_ready_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_late == '0);
+  a_port_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(port_wait_r) <= QUEUE_YIELD_LIMIT);
+  c_turn_read_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) turn_taken && i_rd_valid);
+  c_turn_port :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      turn_taken && i_rd_valid && i_port_valid && o_room);
   a_issue_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_issue_valid, o_rd_ready, o_room, o_drop_valid}

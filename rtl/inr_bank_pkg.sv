@@ -87,12 +87,19 @@ package inr_bank_pkg;
 
   // Beat data waits here from the port to the ALU. The queue and the two
   // entry stages hold at most COLLISION_DEPTH beats, and four more are past
-  // the issue stage.
-  localparam int BUFFER_DEPTH = COLLISION_DEPTH + 8;
+  // the issue stage, which leaves four of the extra entries spare.
+  localparam int BUFFER_EXTRA = 8;
+  localparam int BUFFER_DEPTH = COLLISION_DEPTH + BUFFER_EXTRA;
   localparam int BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
   localparam int DELAY_W = $clog2(AGE_WRITE + 1);
 
+  // Cycles in a row that a ready collision-queue entry, or a beat at the
+  // port, gives way before the next free issue slot is taken for merges
+  localparam int QUEUE_YIELD_LIMIT = 4;
+  localparam int YIELD_COUNT_W = $clog2(QUEUE_YIELD_LIMIT + 1);
+
   typedef logic [BUFFER_INDEX_W-1:0] buffer_index_t;
+  typedef logic [YIELD_COUNT_W-1:0] yield_count_t;
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [STAGES-1:0] stage_set_t;
   typedef logic [LANE_IDX_W-1:0] lane_index_t;

@@ -121,6 +121,7 @@ class BankEnv:
         self.event_checks = 0
         self.rsp_checks = 0
         self.ready_low_cycles = 0
+        self.rd_offered_cycles = 0
         self.rd_taken_with_beat = 0
         self.in_reset = False
         self.final_data = {}
@@ -224,6 +225,7 @@ class BankEnv:
                 self.beats[0]["gap"] -= 1
             else:
                 self.current_beat = self.beats.popleft()
+                self.current_beat["offered"] = self.cycle
         if self.current_beat is not None:
             beat = self.current_beat
             dut.i_beat.value = (pack(BEAT_META, beat) << 1024) | pack_lanes(beat["data"])
@@ -262,6 +264,8 @@ class BankEnv:
 
         if beat_valid and not beat_ready:
             self.ready_low_cycles += 1
+        if rd_valid:
+            self.rd_offered_cycles += 1
         if rd_valid and rd_ready and beat_ready:
             self.rd_taken_with_beat += 1
 
@@ -860,6 +864,116 @@ async def test_read_back_priority(dut):
     env.finish()
     assert env.rd_taken_with_beat == 0, "a beat was taken in a cycle that took a read-back"
     dut._log.info(f"{env.rsp_checks} read-backs against {len(env.accept_cycles)} beats")
+
+
+# A ready collision-queue entry, or a beat at the port with room, gives way
+# for at most four cycles in a row, and ready entries are taken round robin
+YIELD_LIMIT = 4
+QUEUE_ENTRIES = 16
+LONE_MERGE_LATENCY = 13
+LONE_MERGE_BOUND = LONE_MERGE_LATENCY + QUEUE_ENTRIES * (YIELD_LIMIT + 1)
+
+# Cycles allowed per beat in the chained round before the test gives up
+CHAIN_CYCLES_PER_BEAT = 20
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_merges_behind_read_backs(dut):
+    """A read-back offered in every cycle holds no merge back past the bound."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+    lone_slots = list(range(410, 418))
+    chain_slots = list(range(420, 428))
+    streaming = [True]
+    env.on_accept = lambda item, cycle: item.__setitem__("accepted", cycle)
+
+    async def hold_read_backs():
+        while streaming[0]:
+            while len(env.rds) < 4:
+                slot = rng.choice(lone_slots + chain_slots)
+                env.read(slot, rng.choice(words_of(slot)), tag=rng.getrandbits(3))
+            await FallingEdge(dut.i_clk)
+
+    async def wait_events(keys, limit):
+        while env.cycle < limit and not all(key in env.final_cycles for key in keys):
+            await env.wait_cycles(1)
+
+    cocotb.start_soon(hold_read_backs())
+    while not env.rd_cycles:
+        await env.wait_cycles(1)
+    start = env.cycle
+    offered_before = env.rd_offered_cycles
+    taken_before = len(env.rd_cycles)
+
+    # One merge per word, so every merge raises its own final event
+    lone = []
+    for slot in lone_slots:
+        for beat in words_of(slot):
+            item = make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 1)
+            lone.append(item)
+    rng.shuffle(lone)
+    for item in lone:
+        env.send(item)
+    keys = [(item["slot"], item["beat"]) for item in lone]
+    await wait_events(keys, env.cycle + len(lone) * (YIELD_LIMIT + 1) + LONE_MERGE_BOUND)
+    lone_end = env.cycle
+
+    window = lone_end - start
+    offered = env.rd_offered_cycles - offered_before
+    taken = len(env.rd_cycles) - taken_before
+    assert offered == window, f"read-back offered in {offered} of {window} cycles"
+    assert taken * (YIELD_LIMIT + 1) >= window * YIELD_LIMIT - YIELD_LIMIT, \
+        f"read-backs taken in {taken} of {window} cycles"
+    latencies = []
+    for item in lone:
+        key = (item["slot"], item["beat"])
+        assert "accepted" in item, f"beat {key} never taken while read-backs were offered"
+        port_wait = item["accepted"] - item["offered"]
+        assert port_wait <= YIELD_LIMIT, f"beat {key} refused for {port_wait} cycles"
+        assert key in env.final_cycles, f"merge {key} not done {window} cycles into the stream"
+        latency = env.final_cycles[key][0] - item["accepted"]
+        assert latency <= LONE_MERGE_BOUND, \
+            f"merge {key} took {latency} cycles, bound {LONE_MERGE_BOUND}"
+        latencies.append(latency)
+    assert max(latencies) > LONE_MERGE_LATENCY, "no merge waited in the collision queue"
+
+    # Several children per word, interleaved, so that merges also wait in
+    # the queue behind earlier merges of their word
+    pending = []
+    for slot in chain_slots:
+        for beat in rng.sample(words_of(slot), 3):
+            op, is_int = rng.choice(OPS)
+            children = rng.randint(2, 6)
+            pending.append([make_beat(slot, 0, beat, op, is_int, lanes_for(rng, op, is_int),
+                                      children) for _ in range(children)])
+    chain_keys = [(queue[0]["slot"], queue[0]["beat"]) for queue in pending]
+    count = sum(len(queue) for queue in pending)
+    while any(pending):
+        env.send(rng.choice([queue for queue in pending if queue]).pop(0))
+    chain_start = env.cycle
+    await wait_events(chain_keys, chain_start + count * CHAIN_CYCLES_PER_BEAT)
+    chain_window = env.cycle - chain_start
+    done = sum(key in env.final_cycles for key in chain_keys)
+    assert done == len(chain_keys), \
+        f"{done} of {len(chain_keys)} chained words done {chain_window} cycles into the stream"
+    assert env.rd_offered_cycles - offered_before == env.cycle - start, \
+        "read-back not offered in every cycle of the chained round"
+
+    streaming[0] = False
+    await env.drain()
+    for slot in lone_slots + chain_slots:
+        for beat in words_of(slot):
+            env.read(slot, beat, tag=1)
+    await env.drain()
+    env.on_accept = None
+    env.finish()
+    dut._log.info(
+        f"lone merges: {len(lone)} in {window} cycles, latency {min(latencies)} to "
+        f"{max(latencies)} (bound {LONE_MERGE_BOUND}), read-backs taken in {taken} cycles; "
+        f"chained: {count} merges into {len(chain_keys)} words in {chain_window} cycles; "
+        f"{env.rsp_checks} read-backs checked"
+    )
 
 
 async def reset_under_traffic(env, rng, slot):
