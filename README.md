@@ -342,4 +342,3 @@ table and reports a listed test that fails as a known issue.
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
 | Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
-| Read-back priority in the bank | A read-back wins the bank's issue choice over a merge waiting in the collision queue, so a steady stream of read-backs to one bank would hold such a merge back. The egress's read-backs are bounded by its eight send contexts, and no test or proof shows how long a merge can wait |
