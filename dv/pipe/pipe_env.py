@@ -55,6 +55,7 @@ class PipeBench:
         self.done_policy = self.default_done
         self.deliver_delay = (2, 12)
         self.trunc_next = {}
+        self.stale_owner_lookups = 0
         self.decisions = []
         self.sends = []
         self.ctrl_log = []
@@ -102,9 +103,14 @@ class PipeBench:
         self.last_hdr_port = PORTS - 1
         self.check_due = deque()
 
-        # Owner table writes by cycle, and truncation lookups by issue cycle
+        # Owner table writes by cycle, truncation lookups by issue cycle,
+        # poison events by the cycle they were driven, and the owner lookup's
+        # output
         self.owner_writes = {}
         self.trunc_lookups = deque()
+        self.poison_driven = {}
+        self.owned_shown = None
+        self.owned_moved = -1
 
     # ==========================================================================
     # Setup
@@ -214,6 +220,8 @@ class PipeBench:
                     valid |= 1 << bank
                     events[bank] = event
                     self.poison_due.remove(item)
+                    key = (event["slot"], event["gen"])
+                    self.poison_driven.setdefault(key, deque()).append(self.cycle)
             if valid:
                 self.put("i_poison", f.pack_array(f.SLOT_EVT, events))
         self.put("i_poison_valid", valid)
@@ -279,6 +287,8 @@ class PipeBench:
         done = done_valid and int(dut.o_done_ready.value)
         owned_valid = int(dut.o_owned_evt_valid.value)
         owned = owned_valid and int(dut.o_owned_evt_ready.value)
+        if owned_valid and self.owned_shown is None:
+            self.owned_shown = self.cycle
         timer_valid = driven.get("i_timer_valid", 0)
         timer = timer_valid and int(dut.o_timer_ready.value)
         cmd_valid = driven.get("i_cmd_valid", 0)
@@ -331,11 +341,15 @@ class PipeBench:
             self.apply(self.model.done(event))
         elif owned:
             event = f.OWNED_EVT.unpack(value(dut.o_owned_evt))
-            owner = self.model.owner[event["slot"]]
             if event["kind"] == m.SLOT_TRUNCATED:
-                owner = self.truncation_owner(event)
-            if (event["group"], event["seq"]) != owner:
-                self.error(f"owner lookup {event} against {owner}")
+                owners = [self.truncation_owner(event)]
+            else:
+                owners = self.poison_owners(event)
+            owner = (event["group"], event["seq"])
+            if owner not in owners:
+                self.error(f"owner lookup {event} against {' or '.join(map(str, owners))}")
+            elif owner != self.model.owner[event["slot"]]:
+                self.stale_owner_lookups += 1
             self.apply(self.model.slot_event(event))
         elif timer:
             event = self.timer_queue.popleft()
@@ -352,6 +366,11 @@ class PipeBench:
             out = self.model.header(event)
             out.dec["port"] = port
             self.apply(out, port)
+
+        # The next lookup result moves to the output in the cycle of a grant
+        if owned:
+            self.owned_moved = self.owned_shown - 1
+            self.owned_shown = None
 
         # A check enters its queue when the event that owes it is written back
         self.owe_checks()
@@ -382,6 +401,34 @@ class PipeBench:
             if written < write_cycle <= cycle:
                 owner, written = new_owner, write_cycle
         return owner
+
+    def owners_between(self, slot, first, last):
+        """Owners that a lookup in any cycle from first to last could see."""
+        owners = [self.owner_at(slot, first)]
+        for write_cycle, owner in self.owner_writes.get(slot, ()):
+            if first < write_cycle <= last and owner not in owners:
+                owners.append(owner)
+        return owners
+
+    def poison_owners(self, event):
+        """Poison events have no handshake, so the cycle of their lookup is
+        bounded instead. It comes after the cycle the event was driven, no
+        earlier than the cycle in which the result ahead of it moved to the
+        output, and at least two cycles before its own result is shown."""
+        driven = self.poison_driven.get((event["slot"], event["gen"]))
+        if not driven:
+            self.error(f"poison event {event} that was never driven")
+            return []
+
+        # Events of one slot and generation merge, and the entries they leave
+        # behind only widen the bound of a later event
+        first = max(driven.popleft() + 1, self.owned_moved)
+        last = self.owned_shown - 2
+        if last < first:
+            self.error(f"poison event {event} shown in cycle {self.owned_shown}, before it "
+                       f"could have been looked up")
+            return []
+        return self.owners_between(event["slot"], first, last)
 
     def log_alloc(self, slot, grant_cycle):
         self.owner_writes.setdefault(slot, []).append((grant_cycle + FLIGHT,

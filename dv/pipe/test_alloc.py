@@ -355,6 +355,40 @@ async def test_poison_burst(dut):
     bench.finish(minimum_decisions=64)
 
 
+@cocotb.test()
+async def test_poison_meets_reallocation(dut):
+    """Poison of a reallocated slot near its owner write, against the owner at the lookup."""
+    bench = await new_bench(dut)
+    await bench.open_ops(m.SLOTS - 1)
+    victim = await bench.open_ops(1)
+    await bench.abort_ops(victim)
+    assert bench.free_count() == 1
+    slot, _ = bench.model.free_list[0]
+
+    # The only free slot is taken by a new operation, and a poison event of
+    # its new generation comes a few cycles before or after the header
+    outcomes = []
+    for delay in range(12):
+        await bench.create_spares(1)
+        gid, seq = bench.fresh_op()
+        _, gen = bench.model.free_list[0]
+        bench.contribute(gid, seq, 0, port=delay % PORTS)
+        bench.poison(delay % BANKS, slot, gen, delay=delay)
+        await bench.settle()
+        entry = bench.model.group(gid).entries[seq % m.WINDOW]
+        assert entry.slot == slot
+        outcomes.append(entry.state == m.ABORTED)
+        if entry.state != m.ABORTED:
+            await bench.abort_ops([(gid, seq)])
+        assert bench.free_count() == 1
+
+    bench.dut._log.info(f"delay, new owner poisoned: {list(enumerate(map(int, outcomes)))}; "
+                        f"{bench.stale_owner_lookups} lookups before the owner write")
+    assert bench.stale_owner_lookups, "no poison lookup fell between the grant and the owner write"
+    assert True in outcomes and False in outcomes, f"both owners not seen: {outcomes}"
+    bench.finish(minimum_decisions=m.SLOTS)
+
+
 # ==============================================================================
 # Window base of a create
 # ==============================================================================
