@@ -696,8 +696,9 @@ before it has been written again. After reset ends, an initialization sweep
 of 1,024 cycles clears the group context and slot tables and fills the free
 list, and STATUS bit 0 is set when it finishes.
 
-The ports behave as listed in the following table while reset is asserted,
-during the sweep, and at the first access after it.
+The ports behave as listed in the following table in every cycle in which
+reset is asserted, the first one included, during the sweep, and at the
+first access after it.
 
 =============  ================================  =====================================================
 Port           Reset and sweep                   First access after reset ends
@@ -705,8 +706,8 @@ Port           Reset and sweep                   First access after reset ends
 Ingress        TREADY low                        Held until the sweep finishes, then accepted
 Egress         TVALID low                        No packet until one is produced
 AXI4-Lite      AWREADY, WREADY, ARREADY low      Accepted in the first cycle after reset. Registers
-               during reset only                 read their reset values. A group command written
-                                                 during the sweep stays busy until it finishes
+               during reset only. BVALID and     read their reset values. A group command written
+               RVALID low during reset           during the sweep stays busy until it finishes
 ``o_irq``      Low                               Low until a fault is recorded with IRQ_ENABLE set
 =============  ================================  =====================================================
 

@@ -181,8 +181,9 @@ module inr_csr
   logic [RESP_W-1:0] b_resp_r;
   logic              write_exec;
 
-  // Ready is gated by the reset input itself, so that it is low during reset
-  // and high in the first cycle after it.
+  // Ready and BVALID are gated by the reset input itself, because their
+  // registers clear only at the first reset edge. Both are then low in every
+  // cycle of reset, and ready is high in the first cycle after it.
   assign o_awready  = i_rst_n && !aw_valid_r && !b_valid_r;
   assign o_wready   = i_rst_n && !w_valid_r && !b_valid_r;
   assign write_exec = aw_valid_r && w_valid_r;
@@ -209,7 +210,7 @@ module inr_csr
     if (i_wvalid && o_wready) w_data_r <= i_wdata;
   end
 
-  assign o_bvalid = b_valid_r;
+  assign o_bvalid = i_rst_n && b_valid_r;
   assign o_bresp  = b_resp_r;
 
   // ============================================================================
@@ -463,7 +464,8 @@ module inr_csr
     else if (read_wait_r) r_resp_r <= read_resp_r;
   end
 
-  assign o_rvalid = r_valid_r;
+  // Gated as BVALID is
+  assign o_rvalid = i_rst_n && r_valid_r;
   assign o_rdata  = r_data_r;
   assign o_rresp  = r_resp_r;
 

@@ -261,6 +261,7 @@ module inr_top
   logic           [                        5:0] counter_index;
   logic           [                       31:0] counter_value;
   logic                                         irq_enable;
+  logic                                         irq;
 
   assign init_done = ctx_init_done & slot_init_done & track_init_done & retx_init_done;
 
@@ -522,8 +523,11 @@ module inr_top
       .i_counter_index   (counter_index),
       .o_counter_value   (counter_value),
       .i_irq_enable      (irq_enable),
-      .o_irq             (o_irq)
+      .o_irq             (irq)
   );
+
+  // The interrupt is a register too, so it is gated like the egress valids
+  assign o_irq = irq & i_rst_n;
 
   inr_csr u_csr (
       .i_clk             (i_clk),
@@ -562,7 +566,7 @@ module inr_top
       .o_counter_index   (counter_index),
       .i_counter_value   (counter_value),
       .o_irq_enable      (irq_enable),
-      .i_irq             (o_irq)
+      .i_irq             (irq)
   );
 
 endmodule

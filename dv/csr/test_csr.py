@@ -723,6 +723,52 @@ async def test_reset_handshakes(dut):
 
 
 @cocotb.test()
+async def test_reset_with_responses_held(dut):
+    """BVALID and RVALID held by the master are low from the first cycle of reset."""
+    rng = random.Random(SEED + 12)
+    neighbors = Neighbors(dut, rng)
+    Clock(dut.i_clk, 2, unit="ns").start()
+    neighbors.idle()
+    cocotb.start_soon(neighbors.run())
+    driver = DirectDriver(dut)
+    await FallingEdge(dut.i_clk)
+    await hold_reset_and_check(dut, 2)
+    await first_cycle_access(dut, BY_NAME["TIMEOUT"].offset, 4000, BY_NAME["ID"].offset)
+
+    # Write and read answered, BREADY and RREADY low
+    await FallingEdge(dut.i_clk)
+    dut.i_awvalid.value = 1
+    dut.i_awaddr.value = BY_NAME["RETRIES"].offset
+    dut.i_wvalid.value = 1
+    dut.i_wdata.value = 7
+    dut.i_arvalid.value = 1
+    dut.i_araddr.value = BY_NAME["TIMEOUT"].offset
+    for _ in range(8):
+        await ReadOnly()
+        taken = {name: int(getattr(dut, f"o_{name}ready").value) for name in ("aw", "w", "ar")}
+        await FallingEdge(dut.i_clk)
+        for name, ready in taken.items():
+            if ready:
+                getattr(dut, f"i_{name}valid").value = 0
+    await ReadOnly()
+    assert int(dut.o_bvalid.value) and int(dut.o_rvalid.value), "responses not held before the reset"
+    assert int(dut.o_rdata.value) == 4000
+
+    # Reset with both still held
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    await ReadOnly()
+    assert not int(dut.o_bvalid.value) and not int(dut.o_rvalid.value), "response valid in reset"
+    await FallingEdge(dut.i_clk)
+    await hold_reset_and_check(dut, 2)
+    bresp, rresp, rdata = await first_cycle_access(dut, BY_NAME["GRP_QUOTA"].offset, 5,
+                                                   BY_NAME["RETRIES"].offset)
+    assert (bresp, rresp, rdata) == (OKAY, OKAY, BY_NAME["RETRIES"].reset)
+    assert await driver.read(BY_NAME["TIMEOUT"].offset) == (BY_NAME["TIMEOUT"].reset, OKAY)
+    assert await driver.read(BY_NAME["GRP_QUOTA"].offset) == (5, OKAY)
+
+
+@cocotb.test()
 async def test_command_during_sweep(dut):
     """A command written during the initialization sweep stays busy until it is taken."""
     bench = CsrBench(dut, SEED + 11)

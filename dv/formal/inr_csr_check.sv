@@ -125,14 +125,14 @@ module inr_csr_check #(
       o_rvalid |-> o_rresp == RESP_OKAY || o_rresp == RESP_SLVERR)
   else $error("axil: RRESP %0d", o_rresp);
 
-  // Ready low in reset and high in the first cycle after it, valid low from
-  // the second cycle of reset
+  // Ready and valid low in every cycle of reset, ready high in the first
+  // cycle after it
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_awready && !o_wready && !o_arready)
   else $error("axil: ready in reset");
 
   a_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> i_rst_n || (!o_bvalid && !o_rvalid))
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_bvalid && !o_rvalid)
   else $error("axil: response valid in reset");
 
   a_ready_after_reset :

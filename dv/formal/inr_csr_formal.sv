@@ -202,13 +202,11 @@ module inr_csr_formal
   a_rresp_legal : assert property (@(posedge i_clk)
       !i_rst_n || !o_rvalid || o_rresp == RESP_OKAY || o_rresp == RESP_SLVERR);
 
-  // Ready low in reset and high in the first cycle after it. The valids are
-  // registers with a synchronous reset, so they are low from the second
-  // cycle of reset on.
+  // Ready and valid low in every cycle of reset, ready high in the first
+  // cycle after it
   a_ready_in_reset : assert property (@(posedge i_clk)
       i_rst_n || (!o_awready && !o_wready && !o_arready));
-  a_valid_in_reset : assert property (@(posedge i_clk)
-      i_rst_n || !in_reset || (!o_bvalid && !o_rvalid));
+  a_valid_in_reset : assert property (@(posedge i_clk) i_rst_n || (!o_bvalid && !o_rvalid));
   a_ready_after_reset : assert property (@(posedge i_clk)
       !i_rst_n || !in_reset || (o_awready && o_wready && o_arready));
 

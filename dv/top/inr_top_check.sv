@@ -73,7 +73,10 @@ module inr_top_check
     input logic        o_axil_rvalid,
     input logic        i_axil_rready,
     input logic [31:0] o_axil_rdata,
-    input logic [ 1:0] o_axil_rresp
+    input logic [ 1:0] o_axil_rresp,
+
+    // Interrupt
+    input logic o_irq
 );
 
   localparam int RX_W = AXIS_DATA_W + AXIS_KEEP_W + 1;
@@ -239,6 +242,14 @@ module inr_top_check
       .i_ready  (i_axil_rready),
       .i_payload({o_axil_rresp, o_axil_rdata})
   );
+
+  // ============================================================================
+  // Interrupt
+  // ============================================================================
+
+  a_irq_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq)
+  else $error("irq: high in reset");
 
 endmodule
 

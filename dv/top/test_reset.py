@@ -25,6 +25,7 @@ class PortWatch:
         self.rx_ready = [getattr(self.dut, f"o_rx{index}_tready") for index in range(SLICES)]
         self.tx_valid = [getattr(self.dut, f"o_tx{index}_tvalid") for index in range(SLICES)]
         self.axil_ready = {name: getattr(self.dut, f"o_axil_{name}") for name in ("awready", "wready", "arready")}
+        self.axil_valid = {name: getattr(self.dut, f"o_axil_{name}") for name in ("bvalid", "rvalid")}
         inr.cycle_hooks.append(self)
 
     def sweep(self, release: int):
@@ -46,8 +47,8 @@ class PortWatch:
         if int(self.dut.o_irq.value):
             self.problems.append(f"cycle {cycle} ({self.phase}): o_irq high")
         if self.phase == "reset":
-            for name, ready in self.axil_ready.items():
-                if int(ready.value):
+            for name, port in {**self.axil_ready, **self.axil_valid}.items():
+                if int(port.value):
                     self.problems.append(f"cycle {cycle}: {name.upper()} high during reset")
         del self.problems[20:]
 
@@ -227,6 +228,121 @@ async def test_access_after_reset(dut):
     await inr.contribute(port=1, gid=78, seq=0, data=np.ones(4, np.float32))
     await inr.contribute(port=2, gid=78, seq=0, data=np.ones(4, np.float32))
     await inr.wait_multicast(78, 0)
+    for problem in problems:
+        inr.log.error(problem)
+    await inr.finish()
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_reset_with_responses_held(dut):
+    """Reset with both AXI4-Lite responses, an egress packet and the interrupt pending."""
+    inr = Inr(dut)
+    await inr.start()
+    watch = PortWatch(inr)
+    tx_valid = watch.tx_valid
+
+    # Interrupt from a contribution to a group that does not exist
+    await inr.contribute(port=5, gid=90, seq=0, data=np.ones(4, np.float32))
+    start = inr.cycle
+    while not int(dut.o_irq.value):
+        assert inr.cycle - start < 2000, "no interrupt for the membership fault"
+        await inr.edge
+
+    # Multicast stalled on the egress
+    await inr.group_create(gid=91, children=mask_of([2, 18]), root=True, quota=2)
+    inr.hold_egress()
+    await inr.contribute(port=2, gid=91, seq=0, data=np.ones(4, np.float32))
+    await inr.contribute(port=18, gid=91, seq=0, data=np.ones(4, np.float32))
+    start = inr.cycle
+    while not any(int(valid.value) for valid in tx_valid):
+        assert inr.cycle - start < 2000, "no egress packet held by backpressure"
+        await inr.edge
+
+    # Write and read answered but held, BREADY and RREADY low
+    b_channel = inr.axil.write_if.b_channel
+    r_channel = inr.axil.read_if.r_channel
+    b_channel.pause = True
+    r_channel.pause = True
+    await inr.cycles(2)
+    dut.i_axil_awaddr.value = Reg.IRQ_ENABLE
+    dut.i_axil_wdata.value = 1
+    dut.i_axil_wstrb.value = 0xF
+    dut.i_axil_araddr.value = Reg.TIMEOUT
+    dut.i_axil_awvalid.value = 1
+    dut.i_axil_wvalid.value = 1
+    dut.i_axil_arvalid.value = 1
+    pending = {"aw": True, "w": True, "ar": True}
+    start = inr.cycle
+    while any(pending.values()) or not (int(dut.o_axil_bvalid.value) and int(dut.o_axil_rvalid.value)):
+        assert inr.cycle - start < 50, "write and read not answered"
+        await inr.edge
+        assert not int(dut.i_axil_bready.value) and not int(dut.i_axil_rready.value)
+        for name in pending:
+            if pending[name] and int(getattr(dut, f"o_axil_{name}ready").value):
+                pending[name] = False
+                getattr(dut, f"i_axil_{name}valid").value = 0
+    held_data = int(dut.o_axil_rdata.value)
+    await inr.cycles(3)
+    held = {
+        "BVALID": int(dut.o_axil_bvalid.value),
+        "RVALID": int(dut.o_axil_rvalid.value),
+        "o_irq": int(dut.o_irq.value),
+        "TVALID": int(any(int(valid.value) for valid in tx_valid)),
+    }
+    assert all(held.values()), f"not every valid output high before the reset: {held}"
+    assert held_data == inr.model.timeout, f"TIMEOUT read {held_data}, expected {inr.model.timeout}"
+
+    # Reset, then a write and a read in the first cycle after it
+    watch.phase = "reset"
+    await inr.reset(length=4)
+    watch.sweep(inr.cycle)
+    inr.hold_egress(False)
+    b_channel.pause = False
+    r_channel.pause = False
+    dut.i_axil_awaddr.value = Reg.IRQ_ENABLE
+    dut.i_axil_wdata.value = 1
+    dut.i_axil_araddr.value = Reg.RETENTION
+    dut.i_axil_awvalid.value = 1
+    dut.i_axil_wvalid.value = 1
+    dut.i_axil_arvalid.value = 1
+    await inr.edge
+    taken = {name: int(getattr(dut, f"o_axil_{name}ready").value) for name in ("aw", "w", "ar")}
+    dut.i_axil_awvalid.value = 0
+    dut.i_axil_wvalid.value = 0
+    dut.i_axil_arvalid.value = 0
+    problems = [f"{name.upper()}READY low in the first cycle after reset"
+                for name, ready in taken.items() if not ready]
+
+    # Responses to the first accesses
+    bresp = rresp = rdata = None
+    for _ in range(50):
+        await inr.edge
+        if bresp is None and int(dut.o_axil_bvalid.value) and int(dut.i_axil_bready.value):
+            bresp = int(dut.o_axil_bresp.value)
+        if rresp is None and int(dut.o_axil_rvalid.value) and int(dut.i_axil_rready.value):
+            rresp = int(dut.o_axil_rresp.value)
+            rdata = int(dut.o_axil_rdata.value)
+        if bresp is not None and rresp is not None:
+            break
+    await inr.cycles(8)
+    b_channel.clear()
+    r_channel.clear()
+    if (bresp, rresp) != (OKAY, OKAY):
+        problems.append(f"responses {bresp} and {rresp} to the first accesses")
+    if rdata != REG_RESET[Reg.RETENTION]:
+        problems.append(f"RETENTION read {rdata} after reset, expected {REG_RESET[Reg.RETENTION]}")
+    if await inr.read(Reg.IRQ_ENABLE) != 1:
+        problems.append("write to IRQ_ENABLE in the first cycle after reset lost")
+
+    # One operation after the sweep
+    await inr.wait_initialized()
+    await inr.configure()
+    await inr.group_create(gid=92, children=mask_of([2, 18]), root=True, quota=2)
+    await inr.contribute(port=2, gid=92, seq=0, data=np.ones(4, np.float32))
+    await inr.contribute(port=18, gid=92, seq=0, data=np.ones(4, np.float32))
+    await inr.wait_multicast(92, 0)
+    problems += watch.problems
     for problem in problems:
         inr.log.error(problem)
     await inr.finish()

@@ -288,8 +288,9 @@ extracted parasitics.
 | inr_ctx | full | 12,498 | 10,500.7 | 26.1% | 0 | 0 | +129.0 ps | +49.9 ps | +420.3 ps | +18.9 ps | pass |
 | inr_alu | NUM_LANES 4 | 13,348 | 1,923.7 | 41.7% | 0 | 0 | +71.9 ps | +60.7 ps | +704.7 ps | +28.9 ps | pass |
 
-inr_csr was laid out before its AXI4-Lite responses gained a reset. inr_ctx
-is laid out at 25% utilization with wider macro halos and routing up to M9,
+inr_csr was laid out before its AXI4-Lite responses gained a reset and
+before BVALID and RVALID were gated with it. inr_ctx is laid out at 25%
+utilization with wider macro halos and routing up to M9,
 as the bank is, and took 2 hours 11 minutes on four threads of a shared
 machine, with a peak of 15.5 GB in detailed routing. inr_alu at 4 lanes took
 32 minutes. The other units were not laid out on this release (see known
