@@ -336,7 +336,6 @@ table and reports a listed test that fails as a known issue.
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
 | Order-dependent flags | For three or more contributions the reference model leaves free the exception flags that depend on the merge order, so those are not checked |
 | Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within about three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it |
-| AXI4-Lite responses in reset | The top-level handshake checker expects BVALID and RVALID low from the first cycle of reset, while their registers clear at the first reset edge. A reset while a response is pending would fire the checker. This follows from reading the checker and was not tested |
 | Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (seeds 1 to 12, 2024 and 1797813793 complete 2,000 of 2,000) |
 | Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate at SEED=5), and only the race between a duplicate and the end of the multicast is widened, to 256 cycles. The specification gives no bound on this wait |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
