@@ -1059,6 +1059,8 @@ Registers and timer rule           top::test_registers, top::test_retention_rule
 Egress back-pressure               top::test_egress_backpressure, top::test_abort_behind_stalled_sends,
                                    egress::test_done_backpressure
 Reset                              top::test_reset_mid_traffic, top::test_access_after_reset,
+                                   top::test_reset_with_responses_held,
+                                   csr::test_reset_with_responses_held,
                                    and the reset test of every unit bench
 Throughput and latency             top::test_throughput, top::test_throughput_nonroot,
                                    top::test_latency, xbar::test_throughput_lockstep
