@@ -480,8 +480,8 @@ P5     The first remaining candidate, if that event       Event in P6
 Each step is a one-place shift selected by an allocation flag that is
 registered ahead of the stage, so no search enters the P5 loop. The
 candidates never hold a slot that has an owner or waits in the return queue,
-which an assertion in inr_slot checks at every allocation and for every valid
-candidate.
+which the checker bound into inr_slot checks at every allocation and for every
+valid candidate.
 
 Slot return
 -----------
@@ -491,9 +491,12 @@ slot itself returns through an internal release event of the highest
 priority, once the slot's outstanding sends have reached zero and every
 ingress has delivered the packets that it had accepted before the release
 (16-bit released and delivered counters per ingress, compared with a snapshot
-taken at the release). A returned slot joins the ring behind the last free
-entry, and when the prefetch has room it is offered at P3 two cycles after it
-leaves the return queue. The banks do not wait for the return. They receive
+taken at the release). A freed slot is written into the ring at the tail with
+its next generation, and it joins the free entries when the return queue
+passes it. The slot return table keeps only the snapshot of each ring
+position (64 bits), because the ring row already names the slot. When the
+prefetch has room, the slot is offered at P3 two cycles after it leaves the
+return queue. The banks do not wait for the return. They receive
 the slot's next generation on ``o_free`` one cycle after the free, so every
 word that reaches the slot after that is dropped and counted in STALE_BEATS.
 
@@ -960,7 +963,7 @@ Payload queue               8      16 x 1,024      32x46       1 x 23
 Group context table         1      1,024 x 242     128x64      8 x 4
 Slot track table            1      512 x 128       128x64      4 x 2
 Free list ring              1      512 x 13        128x64      4 x 1
-Slot return table           1      512 x 77        128x64      4 x 2
+Slot return table           1      512 x 64        128x64      4 x 1
 Owner table                 1      512 x 26        128x64      4 x 1
 Pending sends               1      576 x 133       128x64      5 x 3
 Slot deadlines              1      512 x 65        128x64      4 x 2

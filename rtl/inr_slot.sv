@@ -141,62 +141,17 @@ module inr_slot
   // ============================================================================
 
 `ifndef SYNTHESIS
-  // Shadow state of every slot. A slot is owned from its allocation to its
-  // free, and returning from its free until the return queue lets it go.
-  // The banks hear of the free in between.
-  logic       [SLOT_COUNT-1:0] owned_r;
-  logic       [SLOT_COUNT-1:0] returning_r;
-  logic       [SLOT_COUNT-1:0] banks_told_r;
-  gen_t                        free_gen_r     [SLOT_COUNT];
-
-  // Returns come from the free list's return queue by name, a cycle after
-  // it advances
-  logic                        return_valid_r;
-  slot_free_t                  return_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) return_valid_r <= 1'b0;
-    else return_valid_r <= u_free.advance;
-    return_slot_r <= '{slot: u_free.head.slot.slot, gen: u_free.head.slot.gen};
-  end
+  // Checks of slots in the return queue are made by inr_slot_check, which
+  // keeps its own copy of the queue, because the queue's RAM holds no slot.
+  logic [SLOT_COUNT-1:0] owned_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owned_r      <= '0;
-      returning_r  <= '0;
-      banks_told_r <= '0;
+      owned_r <= '0;
     end else begin
       if (alloc) owned_r[i_op.slot] <= 1'b1;
       if (free) owned_r[i_op.slot] <= 1'b0;
-      if (return_valid_r) returning_r[return_slot_r.slot] <= 1'b0;
-      if (free) returning_r[i_op.slot] <= 1'b1;
-      if (return_valid_r) banks_told_r[return_slot_r.slot] <= 1'b0;
-      if (o_free_valid) banks_told_r[o_free.slot] <= 1'b1;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_free_valid) free_gen_r[o_free.slot] <= o_free.gen;
-  end
-
-  a_bank_free_returning :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_free_valid |-> returning_r[o_free.slot] && !banks_told_r[o_free.slot]);
-
-  a_bank_free_before_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      return_valid_r |-> banks_told_r[return_slot_r.slot] &&
-      free_gen_r[return_slot_r.slot] == return_slot_r.gen);
-
-  a_alloc_unowned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc |-> !owned_r[i_op.slot] && !returning_r[i_op.slot]);
-
-  for (genvar index = 0; index < CANDIDATES; index++) begin : g_cand_assert
-    a_cand_unowned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        cand_valid[index] |-> !owned_r[cand[index].slot] && !returning_r[cand[index].slot]
-        && !(alloc && cand[index].slot == i_op.slot));
   end
 
   a_free_owned :

@@ -35,10 +35,9 @@ module inr_slot_free
   typedef logic [DELIVERY_W-1:0] delivery_t;
   typedef logic [PREFETCH_W-1:0] prefetch_count_t;
 
-  typedef struct packed {
-    slot_gen_t             slot;
-    delivery_t [PORTS-1:0] released;
-  } return_entry_t;
+  // The ring holds the slot of each return entry at the same position, so
+  // an entry keeps only the delivery snapshot.
+  typedef struct packed {delivery_t [PORTS-1:0] released;} return_entry_t;
 
   // ============================================================================
   // Delivery counters
@@ -86,7 +85,7 @@ module inr_slot_free
   assign push_slot = i_sweep ?
       '{slot: i_sweep_slot, gen: '0}
       : '{slot: i_free_slot.slot, gen: i_free_slot.gen + 1'b1};
-  assign push_entry = '{slot: push_slot, released: released_nxt};
+  assign push_entry = '{released: released_nxt};
   assign waiting = tail_r != wait_r;
 
   // Sweep entries are free at once

@@ -42,8 +42,8 @@ prep -top inr_slot_formal
 
 # Each task keeps its own group of properties
 free: chformal -remove */a_flight_bound */a_owner_at_lookup
-free8: chformal -remove */a_ring_* */a_prefetch_room */a_sweep_state */a_head_matches */a_pool_* */g_entry_check[*].* */a_returning_waits */g_row_check[*].* */g_stage_check[*].*
-owner: chformal -remove */a_alloc_unowned */a_return_once */a_slots_conserved */a_returns_counted */g_cand_check[*].* */a_ring_* */a_prefetch_room */a_sweep_state */a_head_matches */a_pool_* */g_entry_check[*].* */a_returning_waits */g_row_check[*].* */g_stage_check[*].*
+free8: chformal -remove */a_ring_* */a_prefetch_room */a_sweep_state */a_pool_* */g_entry_check[*].* */a_returning_waits */g_stage_check[*].*
+owner: chformal -remove */a_alloc_unowned */a_return_once */a_slots_conserved */a_returns_counted */g_cand_check[*].* */a_ring_* */a_prefetch_room */a_sweep_state */a_pool_* */g_entry_check[*].* */a_returning_waits */g_stage_check[*].*
 
 [files]
 ../../rtl/inr_pkg.sv

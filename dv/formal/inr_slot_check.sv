@@ -13,13 +13,16 @@ module inr_slot_check
     input logic                        i_clk,
     input logic                        i_rst_n,
     input logic                        sweep_r,
+    input slot_t                       sweep_slot_r,
     input logic                        alloc,
     input logic                        free,
     input slot_op_t                    i_op,
+    input logic       [CANDIDATES-1:0] cand_valid,
+    input slot_gen_t  [CANDIDATES-1:0] cand,
     input logic                        o_pipe_valid,
     input pipe_slot_t                  o_pipe,
-    input logic                        return_valid,
-    input slot_free_t                  return_slot,
+    input logic                        o_free_valid,
+    input slot_free_t                  o_free,
     input logic       [     PORTS-1:0] i_trunc_valid,
     input logic       [     PORTS-1:0] o_trunc_ready,
     input slot_evt_t  [     PORTS-1:0] i_trunc,
@@ -30,7 +33,10 @@ module inr_slot_check
     input logic       [    RING_W-1:0] wait_r,
     input logic       [    RING_W-1:0] read_r,
     input logic       [PREFETCH_W-1:0] prefetch_count_r,
-    input logic                        read_pending_r
+    input logic                        advance,
+    input logic                        issue,
+    input logic                        read_pending_r,
+    input slot_gen_t                   ring_rdata
 );
 
   typedef struct packed {
@@ -44,25 +50,80 @@ module inr_slot_check
   } lookup_t;
 
   // ============================================================================
+  // Return queue and ring copies
+  // ============================================================================
+
+  // The free list must hand back freed slots in free order, and read its ring
+  // in push order. A return is taken a cycle after the queue advances.
+  slot_gen_t  free_q          [$];
+  slot_gen_t  ring_q          [$];
+  int         free_size;
+  int         ring_size;
+  slot_gen_t  pushed;
+  logic       return_valid_r;
+  slot_free_t return_slot_r;
+  slot_gen_t  ring_expected_r;
+
+  assign pushed = sweep_r ?
+      '{slot: sweep_slot_r, gen: '0} :
+      '{slot: i_op.slot, gen: i_op.gen + 1'b1};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_q.delete();
+      ring_q.delete();
+      return_valid_r <= 1'b0;
+    end else begin
+      return_valid_r <= advance;
+      if (advance && free_q.size() != 0) begin
+        return_slot_r <= '{slot: free_q[0].slot, gen: free_q[0].gen};
+        free_q.pop_front();
+      end
+      if (issue && ring_q.size() != 0) begin
+        ring_expected_r <= ring_q[0];
+        ring_q.pop_front();
+      end
+      if (free) free_q.push_back(pushed);
+      if (sweep_r || free) ring_q.push_back(pushed);
+    end
+  end
+
+  always_comb begin
+    free_size = free_q.size();
+    ring_size = ring_q.size();
+  end
+
+  // ============================================================================
   // Shadow ownership
   // ============================================================================
 
+  // A slot is owned from its allocation to its free, and returning from its
+  // free to its return. The banks hear of the free in between.
   logic [SLOT_COUNT-1:0] owned_r;
   logic [SLOT_COUNT-1:0] returning_r;
+  logic [SLOT_COUNT-1:0] banks_told_r;
+  gen_t                  free_gen_r     [SLOT_COUNT];
   int                    owned_count;
   int                    returning_count;
   int                    pool;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owned_r     <= '0;
-      returning_r <= '0;
+      owned_r      <= '0;
+      returning_r  <= '0;
+      banks_told_r <= '0;
     end else begin
       if (alloc) owned_r[i_op.slot] <= 1'b1;
       if (free) owned_r[i_op.slot] <= 1'b0;
-      if (return_valid) returning_r[return_slot.slot] <= 1'b0;
+      if (return_valid_r) returning_r[return_slot_r.slot] <= 1'b0;
       if (free) returning_r[i_op.slot] <= 1'b1;
+      if (return_valid_r) banks_told_r[return_slot_r.slot] <= 1'b0;
+      if (o_free_valid) banks_told_r[o_free.slot] <= 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_free_valid) free_gen_r[o_free.slot] <= o_free.gen;
   end
 
   always_comb begin
@@ -157,6 +218,12 @@ module inr_slot_check
   else $error("inr_slot: slot %0d allocated while owned or returning", i_op.slot);
 
   for (genvar index = 0; index < CANDIDATES; index++) begin : g_cand_check
+    a_free_cand_unowned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cand_valid[index] |-> !owned_r[cand[index].slot] && !returning_r[cand[index].slot]
+        && !(alloc && cand[index].slot == i_op.slot))
+    else $error("inr_slot: free list offers slot %0d, owned or returning", cand[index].slot);
+
     a_cand_unowned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_pipe_valid && o_pipe.cand_valid[index]
@@ -182,10 +249,42 @@ module inr_slot_check
     end
   end
 
+  a_return_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> free_size != 0)
+  else $error("inr_slot: return queue advances with no slot freed");
+
   a_return_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      return_valid |-> int'(return_slot.slot) < SLOT_COUNT && returning_r[return_slot.slot])
-  else $error("inr_slot: slot %0d returned without a free", return_slot.slot);
+      return_valid_r |-> int'(return_slot_r.slot) < SLOT_COUNT && returning_r[return_slot_r.slot])
+  else $error("inr_slot: slot %0d returned without a free", return_slot_r.slot);
+
+  a_ring_read_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ring_size != 0)
+  else $error("inr_slot: ring read with no slot pushed");
+
+  a_ring_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_pending_r |-> ring_rdata == ring_expected_r)
+  else
+    $error(
+        "inr_slot: ring read gives slot %0d gen %0d, expected slot %0d gen %0d",
+        ring_rdata.slot,
+        ring_rdata.gen,
+        ring_expected_r.slot,
+        ring_expected_r.gen
+    );
+
+  a_bank_free_returning :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_valid |-> returning_r[o_free.slot] && !banks_told_r[o_free.slot])
+  else $error("inr_slot: banks told of slot %0d twice or while it is not returning", o_free.slot);
+
+  a_bank_free_before_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_valid_r |-> banks_told_r[return_slot_r.slot]
+      && free_gen_r[return_slot_r.slot] == return_slot_r.gen)
+  else
+    $error("inr_slot: slot %0d returned before the banks took its generation", return_slot_r.slot);
 
   a_slots_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -194,7 +293,7 @@ module inr_slot_check
 
   a_returns_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      returning_count == int'(RING_W'(tail_r - wait_r)) + int'(return_valid))
+      returning_count == int'(RING_W'(tail_r - wait_r)) + int'(return_valid_r))
   else
     $error(
         "inr_slot: %0d slots returning, return queue holds %0d",
@@ -219,17 +318,17 @@ module inr_slot_check
 
 endmodule
 
-// The ring pointers and prefetch level come from the free list by name, and
-// the returns from the unit's own registered copy of the queue advance
+// The ring pointers, strobes and read data come from the free list by name
 bind inr_slot inr_slot_check #(
     .SLOT_COUNT(SLOT_COUNT)
 ) u_slot_check (
     .*,
-    .return_valid    (return_valid_r),
-    .return_slot     (return_slot_r),
     .tail_r          (u_free.tail_r),
     .wait_r          (u_free.wait_r),
     .read_r          (u_free.read_r),
     .prefetch_count_r(u_free.prefetch_count_r),
-    .read_pending_r  (u_free.read_pending_r)
+    .advance         (u_free.advance),
+    .issue           (u_free.issue),
+    .read_pending_r  (u_free.read_pending_r),
+    .ring_rdata      (u_free.ring_rdata)
 );

@@ -13,7 +13,6 @@ module inr_slot_formal
     localparam int INDEX_W     = $clog2(SLOT_COUNT),
     localparam int RING_W      = INDEX_W + 1,
     localparam int PREFETCH    = CANDIDATES + 3,
-    localparam int RETURN_W    = $bits(slot_gen_t) + PORTS * DELIVERY_W,
     localparam int FLIGHT_W    = 2
 ) (
     input logic                  i_clk,
@@ -77,13 +76,18 @@ module inr_slot_formal
       .o_free           (bank_free)
   );
 
-  // Returns are taken from the free list's return queue by name, a cycle
-  // after it advances, because the unit's free output reaches the banks at
-  // the free, ahead of the return
+  // A return is taken by name a cycle after the return queue advances, because
+  // the unit's free output reaches the banks at the free, ahead of the return.
+  // The returned slot is the ring row at the queue head, which the advance
+  // hands to the prefetch.
+  slot_gen_t ring_head;
+
+  assign ring_head = u_slot.u_free.u_ring_ram.mem_r[INDEX_W'(u_slot.u_free.wait_r)];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) return_valid_r <= 1'b0;
     else return_valid_r <= u_slot.u_free.advance;
-    return_slot_r <= '{slot: u_slot.u_free.head.slot.slot, gen: u_slot.u_free.head.slot.gen};
+    return_slot_r <= '{slot: ring_head.slot, gen: ring_head.gen};
   end
 
   // ============================================================================
@@ -268,7 +272,6 @@ module inr_slot_formal
   logic      [    RING_W-1:0] wait_ptr;
   logic      [    RING_W-1:0] read_ptr;
   slot_gen_t [SLOT_COUNT-1:0] ring;
-  slot_gen_t [SLOT_COUNT-1:0] returned;
   logic      [SLOT_COUNT-1:0] in_wait;
   logic      [   ENTRIES-1:0] entry_valid;
   slot_t     [   ENTRIES-1:0] entry_slot;
@@ -284,7 +287,6 @@ module inr_slot_formal
   always_comb begin
     for (int row = 0; row < SLOT_COUNT; row++) begin
       ring[row]        = u_slot.u_free.u_ring_ram.mem_r[row];
-      returned[row]    = u_slot.u_free.u_return_ram.mem_r[row][RETURN_W-1-:$bits(slot_gen_t)];
       in_wait[row]     = INDEX_W'(RING_W'(row) - wait_ptr) < tail - wait_ptr;
       entry_valid[row] = INDEX_W'(RING_W'(row) - read_ptr) < tail - read_ptr;
       entry_slot[row]  = ring[row].slot;
@@ -331,11 +333,6 @@ module inr_slot_formal
       && tail == RING_W'(u_slot.sweep_slot_r) && wait_ptr == tail
       && pool == COUNT_W'(u_slot.sweep_slot_r) && owned_r == '0 && returning_r == '0));
 
-  a_head_matches :
-  assert property (@(posedge i_clk)
-      !i_rst_n || tail == wait_ptr
-      || u_slot.u_free.head.slot.slot == returned[INDEX_W'(wait_ptr)].slot);
-
   a_pool_distinct :
   assert property (@(posedge i_clk) !i_rst_n || !duplicate);
 
@@ -348,12 +345,6 @@ module inr_slot_formal
 
   a_returning_waits :
   assert property (@(posedge i_clk) !i_rst_n || waiting == returning_r);
-
-  for (genvar row = 0; row < SLOT_COUNT; row++) begin : g_row_check
-    a_return_row :
-    assert property (@(posedge i_clk)
-        !i_rst_n || !in_wait[row] || returned[row].slot == ring[row].slot);
-  end
 
   // Candidates on their way to P6 are the prefetch head in order
   for (genvar index = 0; index < CANDIDATES; index++) begin : g_stage_check

@@ -567,10 +567,10 @@ class PipeBench:
         if int(dut.o_free_valid.value):
             self.check_bank_free(f.SLOT_FREE.unpack(value(dut.o_free)))
 
-        # The unit keeps a registered copy of its return queue's advance
-        slot_unit = dut.u_slot
-        if int(slot_unit.return_valid_r.value):
-            self.check_return(f.SLOT_FREE.unpack(value(slot_unit.return_slot_r)))
+        # Returns as the slot checker sees them, a cycle after the queue advances
+        slot_check = dut.u_slot.u_slot_check
+        if int(slot_check.return_valid_r.value):
+            self.check_return(f.SLOT_FREE.unpack(value(slot_check.return_slot_r)))
 
     def check_bank_free(self, free):
         """The banks hear of a free as soon as its sends are done, ahead of the return."""
