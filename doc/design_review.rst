@@ -18,7 +18,9 @@ release against the specification. Findings 28 and 29 came from the
 loss-recovery test, the second at a seed other than the bench's own.
 Findings 30 to 33 came from running every bench on macro models that return
 unknown data where the macros' views state no value, from a probe of the
-bank and from a review of the egress's area. Each
+bank and from a review of the egress's area. Findings 34 to 36 came from
+reading the known limits of this release against the rule that a release has
+no hang or lost operation. Each
 finding was shown with a failing case. The fix is part of
 the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
@@ -315,3 +317,33 @@ bench and test, or the run, that covers the finding, in the form
        them into the send context.
      - ``top::test_flags_bound_at_completion``,
        ``top::test_flags_bound_during_merge``, ``bank::test_narrow_flags_random``
+   * - 34
+     - A read-back is offered to one bank in every cycle. A cycle that takes
+       a read-back takes no beat at the port, and the lowest ready
+       collision-queue entry always goes first, so new beats and a
+       high-numbered ready entry can wait without bound.
+     - High
+     - After four cycles in a row in which a ready entry or a beat with queue
+       room gives way, the next cycle with no due entry is a merge turn, in
+       which read-backs are refused. Ready entries are picked round robin.
+     - ``bank::test_merges_behind_read_backs``
+   * - 35
+     - Six replays or resends that find no send context and 64 retries
+       already waiting reach the egress while a send-done waits at the
+       event arbiter. Each drop writes its send-done at once, and a reserve
+       of four entries leaves no proved room for the last two.
+     - Medium
+     - The reserve is sized from the depth of the event pipeline (six
+       events), because the arbiter grants a waiting send-done ahead of
+       every event that can make a send.
+     - ``egress::test_drop_reserve_limit``, ``egress::test_drop_reserve_full``,
+       ``make formal`` (``inr_egress.glue``)
+   * - 36
+     - Reset is asserted while a write and a read response are held. BVALID,
+       RVALID and the interrupt are registers, so they stay high in the
+       first cycle of reset.
+     - Low
+     - Both valids and the interrupt are gated with the reset, as the ready
+       outputs are.
+     - ``top::test_reset_with_responses_held``,
+       ``csr::test_reset_with_responses_held``
