@@ -20,6 +20,7 @@ from csr_model import BY_NAME, COUNTER_BASE, COUNTERS, LISTED, OKAY, REGISTERS, 
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 HEADER = Path(__file__).resolve().parents[2] / "sw" / "inr_regs.h"
+SPEC = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
 
 
 def renamed(channel, signals, optional=None):
@@ -801,13 +802,116 @@ async def test_command_during_sweep(dut):
 # Register header
 # ==============================================================================
 
+def header_defines(text):
+    return {name: int(value.rstrip("uU"), 0) for name, value in
+            re.findall(r"#define\s+(INR_\w+)\s+\(?(0x[0-9A-Fa-f]+[uU]?|\d+[uU]?)\)?", text)}
+
+
+def header_section(text, title):
+    """Text under one ruled banner of the header, up to the next banner."""
+    match = re.search(rf"/\* =+\n \* {title}\n \* =+ \*/\n(.*?)(?=/\* =+\n|\Z)", text, re.S)
+    assert match, f"no section '{title}' in the register header"
+    return match.group(1)
+
+
+def spec_register_map():
+    """Rows of the Register Map table of the interface specification.
+
+    Returns name -> (offset, access, fields), with fields as name -> (low bit, width).
+    A Fields cell that does not open with a bit number describes the whole register
+    and gives no field.
+    """
+    lines = SPEC.read_text().splitlines()
+    heading = lines.index("Register Map")
+    rules = [index for index in range(heading + 2, len(lines)) if re.fullmatch(r"=+( +=+)+", lines[index])]
+    top, _, bottom = rules[:3]
+    columns = [(match.start(), match.end()) for match in re.finditer(r"=+", lines[top])]
+    columns[-1] = (columns[-1][0], None)
+
+    rows = []
+    for line in lines[rules[1] + 1:bottom]:
+        cells = [line[begin:end].strip() for begin, end in columns]
+        if cells[0]:
+            rows.append(cells)
+        else:
+            rows[-1][4] += " " + cells[4]
+
+    registers = {}
+    for offset, name, access, _, text in rows:
+        fields = {}
+        if re.match(r"\d", text):
+            listing = re.split(r":\s|\.\s|\.$", text)[0]
+            for piece in listing.split(", "):
+                match = re.fullmatch(r"(\d+)(?::(\d+))?\s+(\S.*)", piece)
+                assert match, f"{name}: field '{piece}' not understood"
+                high = int(match.group(1))
+                low = int(match.group(2)) if match.group(2) else high
+                fields[match.group(3)] = (low, high - low + 1)
+        registers[name] = (offset, access, fields)
+    return registers
+
+
+# Header macro stem, register and field name in the register map. A stem with
+# _SHIFT and _MASK gives a shift and a right-aligned mask, a stem with _MASK
+# alone a mask at bit 0, and a bare stem the field's mask in place.
+HEADER_FIELDS = (
+    ("INR_CONFIG_SLOTS",            "CONFIG",      "slots"),
+    ("INR_CONFIG_GROUPS",           "CONFIG",      "groups"),
+    ("INR_STATUS_INIT_DONE",        "STATUS",      "initialization done"),
+    ("INR_IRQ_FAULT",               "IRQ_STATUS",  "fault queue not empty"),
+    ("INR_IRQ_FAULT",               "IRQ_ENABLE",  "interrupt enable"),
+    ("INR_RETRIES",                 "RETRIES",     "retry budget"),
+    ("INR_GRP_ID",                  "GRP_ID",      "group"),
+    ("INR_GRP_QUOTA",               "GRP_QUOTA",   "quota"),
+    ("INR_GRP_CONFIG_PARENT",       "GRP_CONFIG",  "parent port"),
+    ("INR_GRP_CONFIG_RANK",         "GRP_CONFIG",  "upward rank"),
+    ("INR_GRP_CONFIG_ROOT",         "GRP_CONFIG",  "root"),
+    ("INR_GRP_CONFIG_TYPE",         "GRP_CONFIG",  "type"),
+    ("INR_GRP_CONFIG_OP",           "GRP_CONFIG",  "operator"),
+    ("INR_GRP_BASE",                "GRP_BASE",    "window base of a created group"),
+    ("INR_GRP_CMD",                 "GRP_CMD",     "command"),
+    ("INR_GRP_STATUS_BUSY",         "GRP_STATUS",  "busy"),
+    ("INR_GRP_STATUS_STATUS",       "GRP_STATUS",  "status"),
+    ("INR_GRP_STATUS_STATE",        "GRP_STATUS",  "group state"),
+    ("INR_FAULT_HEAD0_VALID",       "FAULT_HEAD0", "valid"),
+    ("INR_FAULT_HEAD0_KIND",        "FAULT_HEAD0", "kind"),
+    ("INR_FAULT_HEAD0_GROUP",       "FAULT_HEAD0", "group"),
+    ("INR_FAULT_HEAD1_SEQ",         "FAULT_HEAD1", "sequence"),
+    ("INR_FAULT_HEAD1_SLOT",        "FAULT_HEAD1", "slot"),
+    ("INR_FAULT_HEAD2_RANK",        "FAULT_HEAD2", "rank"),
+)
+
+
+class HeaderField:
+    """One field as the header describes it, and its value composed with the header's macros."""
+
+    def __init__(self, defines, stem):
+        self.stem = stem
+        if f"{stem}_SHIFT" in defines:
+            self.names = (f"{stem}_SHIFT", f"{stem}_MASK")
+            self.shift, self.mask = defines[f"{stem}_SHIFT"], defines[f"{stem}_MASK"]
+            self.in_place = False
+        elif f"{stem}_MASK" in defines:
+            self.names = (f"{stem}_MASK",)
+            self.shift, self.mask = 0, defines[f"{stem}_MASK"]
+            self.in_place = False
+        else:
+            self.names = (stem,)
+            self.in_place = True
+            self.shift = (defines[stem] & -defines[stem]).bit_length() - 1
+            self.mask = defines[stem] >> self.shift
+
+    def compose(self, value):
+        if self.in_place:
+            return (self.mask << self.shift) if value else 0
+        return (value & self.mask) << self.shift
+
+
 @cocotb.test()
 async def test_register_header(dut):
     """The C register header gives the same offsets and reset values as the map."""
     await Timer(1, unit="ns")
-    text = HEADER.read_text()
-    defines = {name: int(value.rstrip("uU"), 0) for name, value in
-               re.findall(r"#define\s+(INR_\w+)\s+\(?(0x[0-9A-Fa-f]+[uU]?|\d+[uU]?)\)?", text)}
+    defines = header_defines(HEADER.read_text())
     for register in REGISTERS:
         assert defines.get(f"INR_REG_{register.name}") == register.offset, register.name
     for register in REGISTERS:
@@ -815,3 +919,56 @@ async def test_register_header(dut):
             assert defines.get(f"INR_RESET_{register.name}") == register.reset, register.name
     assert defines["INR_REG_COUNTER_BASE"] == COUNTER_BASE
     assert defines["INR_COUNTERS"] == COUNTERS
+
+
+@cocotb.test()
+async def test_register_header_fields(dut):
+    """Every field macro of the header matches the register map, and RW fields land in place."""
+    bench = CsrBench(dut, SEED + 14)
+    await bench.start()
+    rng = bench.rng
+    text = HEADER.read_text()
+    defines = header_defines(text)
+    spec = spec_register_map()
+    failures = []
+
+    # Static positions and widths
+    fields = {}
+    for stem, register, name in HEADER_FIELDS:
+        assert register in spec, f"{register} is not in the register map"
+        assert name in spec[register][2], f"{register} has no field '{name}' in the register map"
+        low, width = spec[register][2][name]
+        field = HeaderField(defines, stem)
+        fields[register, name] = field
+        if (field.shift, field.mask) != (low, (1 << width) - 1):
+            failures.append(f"{stem}: shift {field.shift} mask 0x{field.mask:X}, "
+                            f"map gives {register} {low + width - 1}:{low}")
+    covered = {name for field in fields.values() for name in field.names}
+    listed = set(header_defines(header_section(text, "Fields")))
+    assert listed, "no field macros found in the register header"
+    assert listed <= covered, f"field macros not checked: {sorted(listed - covered)}"
+    missing = [(register, name) for register, (_, _, named) in spec.items() for name in named
+               if (register, name) not in fields]
+    assert not missing, f"register map fields without a header macro: {missing}"
+
+    # Read-back of every RW field, alone and among random values of the others
+    rw_registers = [register for register, (_, access, named) in spec.items() if access == "RW" and named]
+    assert rw_registers, "no RW register with fields in the register map"
+    for register in rw_registers:
+        offset = int(spec[register][0], 0)
+        named = spec[register][2]
+        for name, (low, width) in named.items():
+            ones = (1 << width) - 1
+            for value in (ones, rng.randint(0, ones), 1 << (width - 1), 0):
+                for alone in (True, False):
+                    values = {other: 0 if alone else rng.randint(0, (1 << other_width) - 1)
+                              for other, (_, other_width) in named.items()}
+                    values[name] = value
+                    word = sum(fields[register, other].compose(values[other]) for other in named)
+                    expected = sum(values[other] << named[other][0] for other in named)
+                    await bench.write(offset, word)
+                    seen = await bench.read(offset)
+                    if seen != expected:
+                        failures.append(f"{register}.{name} = 0x{value:X} written as 0x{word:08X} "
+                                        f"reads 0x{seen:08X}, expected 0x{expected:08X}")
+    assert not failures, f"{len(failures)} mismatches, first: " + "; ".join(failures[:4])

@@ -511,6 +511,31 @@ async def test_group_lifecycle(dut):
     assert await inr.group_create(gid=91, children=mask_of([10]), op=3, quota=0) == CommandStatus.BAD_CONFIG
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_create_precedence(dut):
+    """A create with a bad configuration and too large a quota gives BAD_CONFIG and reserves nothing."""
+    inr = await started(dut)
+    children = mask_of([3, 40])
+    faulty = [dict(children=0), dict(children=children, dtype=6), dict(children=children, op=3),
+              dict(children=0, dtype=7, op=3)]
+
+    # Both faults with the pool empty
+    for options, quota in zip(faulty, (513, 1023, 600, 576)):
+        assert await inr.group_create(gid=70, quota=quota, **options) == CommandStatus.BAD_CONFIG, options
+        assert await inr.group_query(70) == GroupState.FREE
+
+    # The whole pool is still there
+    assert await inr.group_create(gid=71, children=children, quota=512) == CommandStatus.OK
+
+    # Both faults with the pool taken
+    for options in faulty:
+        assert await inr.group_create(gid=72, quota=1, **options) == CommandStatus.BAD_CONFIG, options
+        assert await inr.group_query(72) == GroupState.FREE
+    assert await inr.group_create(gid=72, children=children, quota=1) == CommandStatus.NO_QUOTA
+    assert await inr.group_create(gid=72, children=children, quota=0) == CommandStatus.OK
+    await inr.finish()
+
+
 # ------------------------------------------------------------------------------
 # Registers
 # ------------------------------------------------------------------------------
