@@ -560,6 +560,7 @@ Offset   Name              Access  Reset         Fields
 0x300+   COUNTER[i]        RO      0             Event counter i at 0x300 + 4i (section 6)
 =======  ================  ======  ============  ==================================================
 
+Bits outside a register's listed fields are not stored and read as 0.
 Write-only registers read as 0. FAULT_HEAD0 to FAULT_HEAD2 read as 0 while
 the queue is empty, and IRQ_STATUS does not depend on IRQ_ENABLE. A write of
 command code 0 is ignored. A new command clears the status and state fields
