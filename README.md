@@ -151,17 +151,21 @@ Units synthesized alone have 30% of the clock as input and output delay.
 resizer buffer high-fanout nets by fanout alone (the flow would add these
 buffers at placement), so the cell counts below include those buffers and the
 slack is that of the buffered netlist, with no wire load. The slack before
-buffering is printed as well. inr_bank, inr_alu, inr_egress, inr_csr and
-inr_slot were measured on this release and the other units on earlier trees.
-inr_slot's worst path is now port to port, from a truncation valid to its
-ready, timed against 30% input and output delays.
+buffering is printed as well. inr_bank and inr_slot were measured on this
+release's final RTL, inr_alu, inr_egress and inr_csr on this release before
+the egress port was split into submodules, its drop reserve grown and the
+AXI4-Lite valids gated with reset, and the other units on earlier trees.
+inr_slot's worst path is port to port, from a truncation valid to its ready,
+timed against 30% input and output delays. The bank's worst path after
+buffering runs from the read-back valid through 19 levels into the collision
+queue, against the 30% input delay.
 
 | Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Setup slack before buffering | Setup slack |
 |---|---|---|---|---|
-| inr_bank, 64 slots | 51,283 | 99 | +300.2 ps | +528.0 ps |
+| inr_bank, 64 slots | 51,415 | 99 | +202.1 ps | +527.8 ps |
 | inr_xbar | 99,748 | 0 | +875.6 ps | +805.8 ps |
 | inr_ingress | 77,829 | 46 | +752.2 ps | +705.2 ps |
-| inr_slot | 38,043 | 12 | +267.3 ps | +218.2 ps |
+| inr_slot | 37,614 | 12 | +293.6 ps | +244.6 ps |
 | inr_retx | 29,043 | 20 | +884.6 ps | +857.9 ps |
 | inr_fault | 24,193 | 0 | +332.6 ps | +286.0 ps |
 | inr_track, 512 slots | 24,825 | 8 | +361.2 ps | +340.3 ps |
