@@ -239,21 +239,22 @@ table, with the cell count of the netlist before buffering.
 Slots  Cells    Macros  Unbuffered  Buffered    Worst path after buffering
                         setup (ps)  setup (ps)
 =====  =======  ======  ==========  ==========  ====================================
-64     43,170   99      +300.2      +528.0      ``i_rd_valid`` to ``o_beat_ready``
+64     43,211   99      +202.1      +527.8      ``i_rd_valid`` to the collision
+                                                queue
 512    131,933  631     -5,554.7    +528.3      ``i_rd_valid`` to the collision
                                                 queue
 =====  =======  ======  ==========  ==========  ====================================
 
-The 64-slot row was measured by make synth UNIT=inr_bank. The 512-slot row
-was measured by the same flow with the reduced size removed from the flow
-settings, before the narrowing flags and the RAM bypass were added, so it
-lacks the 1,172 flops of the bypass register. Both use the flow's area
+The 64-slot row was measured by make synth UNIT=inr_bank on the bank with
+its merge turn and round-robin choice of ready entries (see Read-back and
+errors below). The 512-slot row was measured by the same flow with the
+reduced size removed from the flow settings, before the narrowing flags, the
+RAM bypass and the merge turn were added, so it lacks the 1,172 flops of the
+bypass register. Both use the flow's area
 script. At 512 slots the issue-stage address drives 4,096 beat-valid flops,
 512 generations, the collision compare and 631 macros. Its paths keep at
 least 829.7 ps of slack after buffering, but wire load is not included, so
-their margin after placement is not known. Both runs predate the merge turn
-and the round-robin choice of ready entries (see Read-back and errors below),
-which have not been timed.
+their margin after placement is not known.
 
 Read-back and errors
 --------------------
