@@ -151,10 +151,10 @@ Units synthesized alone have 30% of the clock as input and output delay.
 resizer buffer high-fanout nets by fanout alone (the flow would add these
 buffers at placement), so the cell counts below include those buffers and the
 slack is that of the buffered netlist, with no wire load. The slack before
-buffering is printed as well. inr_bank and inr_slot were measured on this
-release's final RTL, inr_alu, inr_egress and inr_csr on this release before
-the egress port was split into submodules, its drop reserve grown and the
-AXI4-Lite valids gated with reset, and the other units on earlier trees.
+buffering is printed as well. inr_bank, inr_slot and inr_csr were measured
+on this release's final RTL, inr_alu and inr_egress on this release before
+the egress port was split into submodules and its drop reserve grown, and the
+other units on earlier trees.
 inr_slot's worst path is port to port, from a truncation valid to its ready,
 timed against 30% input and output delays. The bank's worst path after
 buffering runs from the read-back valid through 19 levels into the collision
@@ -170,7 +170,7 @@ queue, against the 30% input delay.
 | inr_fault | 24,193 | 0 | +332.6 ps | +286.0 ps |
 | inr_track, 512 slots | 24,825 | 8 | +361.2 ps | +340.3 ps |
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
-| inr_csr | 3,077 | 0 | +934.7 ps | +954.2 ps |
+| inr_csr | 3,032 | 0 | +932.2 ps | +950.2 ps |
 | inr_alu, 4 lanes | 13,866 | 0 | +210.3 ps | +108.1 ps |
 | inr_egress | 503,120 | 15 | +303.1 ps | +308.1 ps |
 
@@ -311,7 +311,8 @@ because the Verilator front end would need more memory than the machine has
 for the full netlist. Both were checked on unit netlists only. On the
 inr_csr netlist, `make xstart UNIT=inr_csr` found BRESP and RRESP unknown
 after reset, which led to their reset, and passes since. It fails when reset
-is held for no cycle. `make netlist-test` passed csr and fault unit tests on
+is held for no cycle. It passes on the inr_csr netlist of this release's
+final RTL, whose BVALID and RVALID are gated with reset. `make netlist-test` passed csr and fault unit tests on
 those units' netlists and failed on a netlist with every AND2 changed to an
 OR2. Neither target has run on an inr_top netlist (see known issues).
 `make model` ran both Murphi models to completion on an earlier release, with
