@@ -280,7 +280,7 @@ folder of its own.
 | whole design | 699 of 707 (98.9%) | 939 of 946 (99.3%) |
 
 `make pnr`, which is outside the per-landing CI, routed inr_fault, inr_csr,
-inr_ctx and inr_alu (at 4 lanes) on this release's RTL of those units, and `make layout-table
+inr_ctx, inr_alu (at 4 lanes) and inr_track on this release's RTL of those units, and `make layout-table
 UNITS=...` reads each unit's final report into its row. Their results are
 listed in the following table, with the slack at the slow (WC) and fast (BC) corners on
 extracted parasitics.
@@ -291,14 +291,18 @@ extracted parasitics.
 | inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps | pass |
 | inr_ctx | full | 12,498 | 10,500.7 | 26.1% | 0 | 0 | +129.0 ps | +49.9 ps | +420.3 ps | +18.9 ps | pass |
 | inr_alu | NUM_LANES 4 | 13,348 | 1,923.7 | 41.7% | 0 | 0 | +71.9 ps | +60.7 ps | +704.7 ps | +28.9 ps | pass |
+| inr_track | full | 22,913 | 5,392.2 | 41.1% | 0 | 0 | +56.8 ps | +38.7 ps | +640.6 ps | +6.1 ps | pass |
 
 inr_csr was laid out before its AXI4-Lite responses gained a reset and
 before BVALID and RVALID were gated with it. inr_ctx is laid out at 25%
 utilization with wider macro halos and routing up to M9,
 as the bank is, and took 2 hours 11 minutes on four threads of a shared
 machine, with a peak of 15.5 GB in detailed routing. inr_alu at 4 lanes took
-32 minutes. The other units were not laid out on this release (see known
-issues).
+32 minutes. inr_track took 65 minutes. It was laid out from a tree whose
+inr_track differs from this release's only in assertion text and in a
+size parameter whose default is the product value, and its final report was
+read by this release's report script. The other units were not laid out on
+this release (see known issues).
 
 `make xstart NETLIST=... UNIT=...` compiles a synthesized netlist in Icarus
 with the platform's cell models and the project's macro models, so that every
@@ -327,7 +331,7 @@ table and reports a listed test that fails as a known issue.
 | Item | Reason |
 |---|---|
 | Full-design timing | The full design has not been synthesized on this release's tree or the one before it. The previous release's attempt was stopped by the memory limit of a shared machine after 70 minutes, and on this release the machine was shared with unit syntheses and layouts throughout. The netlist of an older tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then the bank, the egress and the ALU have changed, and each passes alone after buffering, but paths between units, such as the ALU's narrowing-flag output into the bank, are timed only in a full-design run |
-| Layout | Only inr_fault, inr_csr, inr_ctx and inr_alu (4 lanes) are routed on this release (see the layout table). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The other units have not been laid out |
+| Layout | Only inr_fault, inr_csr, inr_ctx, inr_alu (4 lanes) and inr_track are routed on this release (see the layout table). inr_retx, inr_slot, inr_xbar and inr_ingress have not been laid out, and inr_egress has no reduced-size setting yet (its four ports hold 420,085 cells). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers |
 | Netlist simulation | No inr_top netlist exists of this tree (see full-design timing), so `make netlist-test` and `make xstart UNIT=inr_top` have not run on it. From the unit netlists, Icarus needs about 15 to 22 GB to compile inr_top and one to three hours for the test, so the machine must be otherwise idle |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
