@@ -117,34 +117,38 @@ always ready, averaged over 20,000 cycles.
 | Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar` |
 | Bank, four beats per word in lockstep | one beat per cycle | 1.000 | `make test BENCH=bank` |
 
-The full design at 512 slots was synthesized by `make synth` once, on the
-tree at the start of the previous release's work, with the flow's speed
-script. Synthesis took 3 hours 9 minutes on a shared 8-core machine and gave
-2,220,283 cells with 2,796 RAM macros. That netlist was then timed again by
-this release's `make synth` timing step, which buffered 680,197 high-fanout
-nets with 331,696 buffers in about an hour. Before placement at the slow
-corner with a 1,739 ps clock, data pins only and no wire load, its worst
-setup slack is -6,261.9 ps before buffering and +203.0 ps after it, and its
-worst hold slack +73.8 ps, so that netlist meets 575 MHz at this stage. The
-worst path runs from a bank's ALU input register into an ALU lane's first
-result register, 34 levels. Neither this release's tree nor the one before it has been
-synthesized whole (see known issues). The cells of each unit in the buffered
-netlist are listed in the following table.
+The full design at 512 slots was synthesized and timed by `make synth` on
+this release's tree before its last RTL changes (the bank's merge turn, the
+egress port's submodules and drop reserve of six, BVALID, RVALID and the
+interrupt gated with reset, and the slot return RAM without its unread
+field). Synthesis with the flow's area script took 1 hour 17 minutes with a
+peak of 7.4 GB, and gave 1,919,568 cells and 2,795 RAM macros. The timing
+step then buffered 692,852 high-fanout nets with 281,209 buffers in
+37 minutes, with a peak of 10.3 GB, on four cores of an 8-core machine
+shared with unit tests. Before placement at the slow corner with a 1,739 ps
+clock, data pins only and no wire load, the worst setup slack is -5,889.5 ps
+before buffering and +324.1 ps after it, and the worst hold slack +73.8 ps,
+so the design meets 575 MHz at this stage. The worst path runs from an ALU's
+type register through the narrowing-flag logic into its bank's final-event
+register, 39 levels, the path between units that the unit runs could not
+time. The cells of each unit in the buffered netlist are listed in the
+following table.
 
 | Unit in `make synth` | Instances | Cells | RAM macros |
 |---|---|---|---|
-| inr_egress | 1 | 863,491 | 12 |
-| inr_bank | 4 | 749,729 | 2,524 |
-| inr_alu | 4 | 382,785 | 0 |
-| inr_ingress | 4 | 313,618 | 184 |
-| inr_xbar | 1 | 106,869 | 0 |
-| inr_slot | 1 | 41,476 | 16 |
-| inr_retx | 1 | 29,181 | 20 |
-| inr_track | 1 | 24,038 | 8 |
-| inr_fault | 1 | 23,646 | 0 |
-| inr_ctx | 1 | 10,337 | 32 |
-| inr_csr | 1 | 2,562 | 0 |
-| inr_top (buffers between units) | 1 | 4,247 | 0 |
+| inr_bank | 4 | 707,566 | 2,524 |
+| inr_egress | 1 | 503,125 | 15 |
+| inr_alu | 4 | 443,531 | 0 |
+| inr_ingress | 4 | 311,924 | 184 |
+| inr_xbar | 1 | 100,218 | 0 |
+| inr_slot | 1 | 36,825 | 12 |
+| inr_retx | 1 | 29,112 | 20 |
+| inr_fault | 1 | 24,375 | 0 |
+| inr_track | 1 | 24,351 | 8 |
+| inr_ctx | 1 | 9,634 | 32 |
+| inr_csr | 1 | 3,024 | 0 |
+| inr_top (buffers between units) | 1 | 7,092 | 0 |
+| Total | | 2,200,777 | 2,795 |
 
 Units synthesized alone have 30% of the clock as input and output delay.
 `make synth` maps with the flow's area script and, before timing, lets the
@@ -330,9 +334,9 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Full-design timing | The full design has not been synthesized on this release's tree or the one before it. The previous release's attempt was stopped by the memory limit of a shared machine after 70 minutes, and on this release the machine was shared with unit syntheses and layouts throughout. The netlist of an older tree passes at WC before placement once buffered (+203.0 ps setup, +73.8 ps hold). Since then the bank, the egress and the ALU have changed, and each passes alone after buffering, but paths between units, such as the ALU's narrowing-flag output into the bank, are timed only in a full-design run |
+| Full-design timing | The full design was synthesized and timed before this release's last RTL changes (see the results), and meets the clock before placement once buffered (+324.1 ps setup, +73.8 ps hold). The changed units were timed alone afterwards (bank and slot on the final RTL, egress before its split and drop reserve), but paths between units are timed only in a full-design run, so the final RTL's paths between units have not been timed |
 | Layout | Only inr_fault, inr_csr, inr_ctx, inr_alu (4 lanes) and inr_track are routed on this release (see the layout table). inr_retx, inr_slot, inr_xbar and inr_ingress have not been laid out, and inr_egress has no reduced-size setting yet (its four ports hold 420,085 cells). `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers |
-| Netlist simulation | No inr_top netlist exists of this tree (see full-design timing), so `make netlist-test` and `make xstart UNIT=inr_top` have not run on it. From the unit netlists, Icarus needs about 15 to 22 GB to compile inr_top and one to three hours for the test, so the machine must be otherwise idle |
+| Netlist simulation | `make netlist-test` and `make xstart UNIT=inr_top` have not run on an inr_top netlist. The full-design netlist of this release (1,919,568 cells before buffering) predates its last RTL changes, and from the unit netlists Icarus needs about 15 to 22 GB to compile it and one to three hours for the test, so the machine must be otherwise idle |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
