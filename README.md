@@ -244,23 +244,21 @@ row recorded in the table.
 
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
-clean clone of this release's RTL and tests, with an empty HOME, on an 8-core
-machine shared with a layout on six of its cores, it took 1,618 s: `make
-lint` 53 s, `make elab` 183 s (in parallel), `make test` 904 s (217 bench tests and 75
-model tests passed, none failed), `make coverage-report` 5 s, `make formal`
-459 s (31 tasks passed) and `make mutants` 166 s (32 of 33 killed, m05 proved
-equivalent by eqy). The same run limited to two cores (`JOBS=2 taskset -c 0,1
-.ci/run`), on a clean clone of the same RTL and tests while a layout ran on
-the other six cores, took 3,587 s (59.8 minutes): `make lint` 56 s, `make
-elab` 150 s (in parallel), `make test` 1,746 s (the same tests, none failed),
-`make coverage-report` 7 s, `make formal` 913 s and `make mutants` 837 s
-(the same outcome).
+clean clone of this release's RTL and tests, with an empty HOME, limited to
+four cores (`JOBS=4 taskset -c 4-7 .ci/run`) of an 8-core machine whose
+other cores ran the full-design timing step and a layout, it took 2,127 s:
+`make lint` 51 s, `make elab` 151 s (in parallel), `make test` 1,085 s (225
+bench tests and 75 model tests passed, none failed), `make coverage-report`
+8 s, `make formal` 581 s (31 tasks passed) and `make mutants` 395 s (32 of
+33 killed, m05 proved equivalent by eqy). A run limited to two cores
+(`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of the previous
+release's RTL with eight fewer tests, took 3,587 s (59.8 minutes).
 
 CI takes coverage from its own test run: `make test COVERAGE=1` builds every
 bench with Verilator line coverage, and `make coverage-report` merges the
 data of the passing tests and the test plan's cover points of the passing
 top-level tests. It fails below 90% of line or branch points, on a bin not
-hit, or on a report it cannot read. In the CI run below it gave the figures
+hit, or on a report it cannot read. In the CI run above it gave the figures
 by unit in the following table, and every one of the 202 cover-point bins
 was hit. Line and branch points are defined, and the exclusions listed with
 their reasons, in the test plan of `doc/design.rst` and in
@@ -270,18 +268,18 @@ folder of its own.
 | Unit in `make coverage-report` | Line points hit | Branch points hit |
 |---|---|---|
 | inr_alu | 60 of 64 (93.8%) | 46 of 46 (100.0%) |
-| inr_bank | 96 of 96 (100.0%) | 99 of 100 (99.0%) |
+| inr_bank | 101 of 101 (100.0%) | 108 of 110 (98.2%) |
 | inr_ingress | 87 of 87 (100.0%) | 136 of 138 (98.6%) |
 | inr_xbar | 7 of 7 (100.0%) | 6 of 6 (100.0%) |
 | inr_egress | 142 of 142 (100.0%) | 230 of 230 (100.0%) |
 | inr_ctx | 32 of 32 (100.0%) | 36 of 36 (100.0%) |
-| inr_slot | 45 of 45 (100.0%) | 88 of 88 (100.0%) |
+| inr_slot | 44 of 44 (100.0%) | 86 of 86 (100.0%) |
 | inr_track | 106 of 107 (99.1%) | 154 of 158 (97.5%) |
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
 | inr_fault | 19 of 19 (100.0%) | 28 of 28 (100.0%) |
 | inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
 | shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
-| whole design | 699 of 707 (98.9%) | 939 of 946 (99.3%) |
+| whole design | 703 of 711 (98.9%) | 946 of 954 (99.2%) |
 
 `make pnr`, which is outside the per-landing CI, routed inr_fault, inr_csr,
 inr_ctx, inr_alu (at 4 lanes) and inr_track on this release's RTL of those units, and `make layout-table
