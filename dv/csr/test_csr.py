@@ -851,6 +851,112 @@ def spec_register_map():
     return registers
 
 
+def spec_section(lines, title):
+    """Lines under one heading of the specification, up to the next heading of any level."""
+    def is_heading(index):
+        return (index + 1 < len(lines) and lines[index].strip() and
+                re.fullmatch(r"([=\-~^])\1+", lines[index + 1]) and
+                len(lines[index + 1]) >= len(lines[index].rstrip()))
+
+    starts = [index for index in range(len(lines)) if lines[index] == title and is_heading(index)]
+    assert len(starts) == 1, f"{len(starts)} headings '{title}' in the interface specification"
+    begin = starts[0] + 2
+    end = next((index for index in range(begin, len(lines)) if is_heading(index)), len(lines))
+    return lines[begin:end]
+
+
+def spec_tables(section):
+    """Simple tables of a section as lists of rows, each a dict keyed by column title.
+
+    A line with an empty first cell continues the row above it.
+    """
+    rules = [index for index, line in enumerate(section) if re.fullmatch(r"=+( +=+)+", line)]
+    assert len(rules) % 3 == 0, "a table of the section does not close"
+    tables = []
+    for top, middle, bottom in zip(rules[0::3], rules[1::3], rules[2::3]):
+        columns = [(match.start(), match.end()) for match in re.finditer(r"=+", section[top])]
+        columns[-1] = (columns[-1][0], None)
+        titles = [section[top + 1][begin:end].strip() for begin, end in columns]
+        rows = []
+        for line in section[middle + 1:bottom]:
+            cells = [line[begin:end].strip() for begin, end in columns]
+            if cells[0]:
+                rows.append(cells)
+            else:
+                assert rows, f"continuation before the first row: '{line}'"
+                rows[-1] = [f"{old} {new}".strip() for old, new in zip(rows[-1], cells)]
+        tables.append([dict(zip(titles, row)) for row in rows])
+    return tables
+
+
+def code_list(text):
+    """Codes of a list such as '0 FP32, 1 BF16' or '0 FREE, 1 ACTIVE and 2 CLOSING'."""
+    codes = {}
+    for piece in re.split(r",\s+|\s+and\s+", text.strip()):
+        match = re.fullmatch(r"(\d+)\s+(\w+)", piece)
+        assert match, f"code '{piece}' not understood"
+        assert match.group(2) not in codes, f"code name {match.group(2)} given twice"
+        codes[match.group(2)] = int(match.group(1))
+    return codes
+
+
+def spec_sentence(section, pattern):
+    text = " ".join(" ".join(section).split())
+    matches = re.findall(pattern, text)
+    assert len(matches) == 1, f"{len(matches)} sentences match '{pattern}'"
+    return matches[0]
+
+
+NUMBER_WORDS = {"two": 2, "three": 3, "four": 4, "five": 5, "six": 6, "seven": 7, "eight": 8}
+
+
+def spec_codes():
+    """Every code and constant of the specification, as header macro name -> (value, where)."""
+    lines = SPEC.read_text().splitlines()
+    expected = {}
+
+    def add(prefix, codes, where):
+        for name, value in codes.items():
+            macro = f"{prefix}{name.upper()}"
+            assert macro not in expected, f"{macro} follows from both {expected[macro][1]} and {where}"
+            expected[macro] = (value, where)
+
+    # Packet header
+    header = {row["Field"]: row["Values"] for row in spec_tables(spec_section(lines, "Header"))[0]}
+    add("INR_TYPE_", code_list(header["type"].split(". ")[0]), "Header, type")
+    add("INR_OP_", code_list(header["operator"].split(". ")[0]), "Header, operator")
+
+    # Register map
+    section = spec_section(lines, "Register Map")
+    registers = {row["Name"]: row["Fields"] for row in spec_tables(section)[0]}
+    command = re.search(r"\bcommand: ([^.]*)\.", registers["GRP_CMD"])
+    assert command, f"GRP_CMD codes not found in '{registers['GRP_CMD']}'"
+    add("INR_CMD_", code_list(command.group(1)), "Register Map, GRP_CMD")
+    add("INR_CMD_", code_list(spec_sentence(section, r"Command status codes are ([^.]*)\.")),
+        "Register Map, command status codes")
+    add("INR_GROUP_", code_list(spec_sentence(section, r"Group states are ([^.]*)\.")),
+        "Register Map, group states")
+
+    floors = {register: re.search(r"Writes below ([\d,]+) store ([\d,]+)", registers[register])
+              for register in ("TIMEOUT", "RETENTION")}
+    assert all(floors.values()), "TIMEOUT or RETENTION gives no lower limit"
+    stored = {int(match.group(2).replace(",", "")) for match in floors.values()}
+    assert len(stored) == 1, f"TIMEOUT and RETENTION give different lower limits {stored}"
+    add("INR_", {"MIN_TIME": stored.pop()}, "Register Map, TIMEOUT and RETENTION")
+
+    # Timers
+    ratio = spec_sentence(spec_section(lines, "Timers"), r"RETENTION must be at least (\w+) times TIMEOUT")
+    assert ratio in NUMBER_WORDS, f"retention ratio '{ratio}' not understood"
+    add("INR_", {"RETENTION_TIMEOUTS": NUMBER_WORDS[ratio]}, "Timers")
+
+    # Fault kinds and counters
+    kinds, counters = spec_tables(spec_section(lines, "Faults and Counters"))
+    add("INR_FAULT_", {row["Name"]: int(row["Kind"]) for row in kinds}, "Faults and Counters, fault kinds")
+    add("INR_CNT_", {row["Name"]: int(row["Index"]) for row in counters}, "Faults and Counters, counters")
+    add("INR_", {"COUNTERS": len(counters)}, "Faults and Counters, counters")
+    return expected
+
+
 # Header macro stem, register and field name in the register map. A stem with
 # _SHIFT and _MASK gives a shift and a right-aligned mask, a stem with _MASK
 # alone a mask at bit 0, and a bare stem the field's mask in place.
@@ -972,3 +1078,28 @@ async def test_register_header_fields(dut):
                         failures.append(f"{register}.{name} = 0x{value:X} written as 0x{word:08X} "
                                         f"reads 0x{seen:08X}, expected 0x{expected:08X}")
     assert not failures, f"{len(failures)} mismatches, first: " + "; ".join(failures[:4])
+
+
+@cocotb.test()
+async def test_register_header_codes(dut):
+    """Every code and constant of the header has the value of the specification, and none is missing."""
+    await Timer(1, unit="ns")
+    text = HEADER.read_text()
+    defines = header_defines(text)
+    expected = spec_codes()
+
+    # Offsets, reset values and fields are checked by the two tests above
+    elsewhere = set(header_defines(header_section(text, "Register offsets")))
+    elsewhere |= set(header_defines(header_section(text, "Fields")))
+    elsewhere |= {name for name in defines if name.startswith("INR_RESET_")}
+    codes = {name: value for name, value in defines.items() if name not in elsewhere}
+    assert codes, "no codes found in the register header"
+
+    failures = [f"{name} = {value} in the header, not in the specification"
+                for name, value in sorted(codes.items()) if name not in expected]
+    failures += [f"{name} = {value} ({where}) missing from the header"
+                 for name, (value, where) in sorted(expected.items()) if name not in codes]
+    failures += [f"{name} = {codes[name]} in the header, {value} in the specification ({where})"
+                 for name, (value, where) in sorted(expected.items())
+                 if name in codes and codes[name] != value]
+    assert not failures, f"{len(failures)} mismatches: " + "; ".join(failures)
