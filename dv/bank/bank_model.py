@@ -246,10 +246,12 @@ class WordState:
     final: int = 0
     flags: int = 0
     stored: int = 0
+    flags_known: bool = True
+    data_known: bool = True
 
     def copy(self):
         return WordState(list(self.data), self.count, self.poison, self.final, self.flags,
-                         self.stored)
+                         self.stored, self.flags_known, self.data_known)
 
 
 
@@ -264,6 +266,7 @@ class Expected:
     flags: int
     data: list
     narrowed: int = 0
+    flags_known: bool = True
     optional: bool = False
     seen: bool = False
     dropped: bool = False
@@ -329,11 +332,13 @@ class BankModel:
             self.corrected += 1
         elif kind == "double":
             self.uncorrectable += 1
+            state.data_known = False
             lost = True
         elif kind == "meta_double":
             self.uncorrectable += 1
             state.count, state.poison, state.final, state.flags = 0, 1, 1, 0
             state.stored = 1
+            state.flags_known = False
             lost = True
         return state, lost
 
@@ -362,6 +367,11 @@ class BankModel:
                                         beat.get("endi", LANES - 1))
             new = WordState(data, count, poison, old.final | int(reached),
                             old.flags | flags | narrowed, old.stored)
+
+            # Lanes or metadata that could not be corrected leave the flags
+            # undefined until the next free or store
+            new.data_known = old.data_known
+            new.flags_known = old.flags_known and old.data_known
             event = bool(poison) if old.final else reached
             if lost:
                 self.poison_events.append((slot, gen))
@@ -369,33 +379,41 @@ class BankModel:
         self.history[key].append((cycle, new.copy()))
         if event:
             self.expected[key].append(
-                Expected(slot, gen, index, new.poison, new.flags, list(new.data), narrowed)
+                Expected(slot, gen, index, new.poison, new.flags, list(new.data), narrowed,
+                         new.flags_known)
             )
         return True
 
     def read_back(self, slot, beat, shadowed, cycle):
-        """Effect of a read-back on an injected error. Returns the poison bit it adds."""
+        """Effect of a read-back on an injected error.
+
+        Returns the poison bit it adds and whether the answer's flags are
+        defined, which they are not after an uncorrectable metadata error.
+        """
         key = (slot, beat)
         if key not in self.words:
             self.errors.pop(key, None)
-            return 0
+            return 0, True
         kind = self.errors.get(key)
         if kind is None:
-            return 0
+            return 0, True
         if shadowed:
-            return int(kind in ("double", "meta_double"))
+            return int(kind in ("double", "meta_double")), kind != "meta_double"
         del self.errors[key]
         state = self.words[key]
         if kind in ("single", "meta_single"):
             self.corrected += 1
-            return 0
+            return 0, True
         self.uncorrectable += 1
         self.poison_events.append((slot, self.gen[slot]))
         if kind == "meta_double":
             state.count, state.final, state.flags, state.stored = 0, 1, 0, 1
+            state.flags_known = False
+        else:
+            state.data_known = False
         state.poison = 1
         self.history[key].append((cycle, state.copy()))
-        return 1
+        return 1, kind != "meta_double"
 
     def admissible(self, slot, beat, start, end):
         """Word states that a read-back taken between two cycles may return.

@@ -120,6 +120,7 @@ class BankEnv:
         self.failures = []
         self.event_checks = 0
         self.rsp_checks = 0
+        self.poison_flag_checks = 0
         self.ready_low_cycles = 0
         self.rd_offered_cycles = 0
         self.rd_taken_with_beat = 0
@@ -280,8 +281,9 @@ class BankEnv:
         if rd_valid and rd_ready:
             request = self.current_rd
             self.current_rd = None
-            added = self.model.read_back(request["slot"], request["beat"], False, self.cycle)
-            self.rd_open.append((self.cycle, request, added))
+            added, flags_known = self.model.read_back(request["slot"], request["beat"], False,
+                                                      self.cycle)
+            self.rd_open.append((self.cycle, request, added, flags_known))
             self.rd_cycles.append(self.cycle)
 
         if self.in_reset:
@@ -311,11 +313,14 @@ class BankEnv:
             if expected.seen or expected.dropped:
                 continue
             match = expected.gen == evt["gen"] and expected.poison == evt["poison"]
+            if match and expected.flags_known:
+                match = expected.flags == evt["flags"]
             if match and not expected.poison:
-                match = expected.flags == evt["flags"] and expected.data == data
+                match = expected.data == data
             if match:
                 expected.seen = True
                 self.event_checks += 1
+                self.poison_flag_checks += int(bool(expected.poison) and expected.flags_known)
                 self.final_data[key] = data
                 self.final_cycles.setdefault(key, []).append(self.cycle)
                 return
@@ -335,7 +340,7 @@ class BankEnv:
         if not self.rd_open:
             self.fail(f"cycle {self.cycle}: response without a request")
             return
-        taken, request, added = self.rd_open.popleft()
+        taken, request, added, flags_known = self.rd_open.popleft()
         if self.cycle - taken != RSP_LATENCY:
             self.fail(f"response after {self.cycle - taken} cycles")
         if rsp["tag"] != request["tag"] or rsp["beat"] != request["beat"]:
@@ -352,8 +357,10 @@ class BankEnv:
             poison = state.poison | added
             if rsp["final"] != state.final or rsp["poison"] != poison:
                 continue
-            if poison or (rsp["stored"] == state.stored and rsp["flags"] == state.flags
-                          and data == state.data):
+            if flags_known and state.flags_known and rsp["flags"] != state.flags:
+                continue
+            if poison or (rsp["stored"] == state.stored and data == state.data):
+                self.poison_flag_checks += int(poison and flags_known and state.flags_known)
                 break
         else:
             self.fail(
@@ -666,11 +673,42 @@ async def test_sticky_state(dut):
     env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2))
     env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2, strb=0))
     env.send(make_beat(slot, 0, beats[7], OP_SUM, 1, int_lanes(rng), 2, gap=12))
+
+    # Poisoned floating-point words keep their merge and narrowing flags. The
+    # poisoned beat holds a truncated packet's lanes, which are +0 once missing.
+    padded = 71
+    padded_beats = words_of(padded)
+    poisoned = [
+        # FP16 overflow, poison in the middle
+        (OP_SUM, DT_FP16, [(lanes(one), 0), (lanes(f32_bits(70000.0)), 1), (lanes(one), 0)]),
+        # BF16 inexact, the poisoned beat makes the word final
+        (OP_SUM, DT_BF16, [(lanes(one), 0), (lanes(f32_bits(2.0 ** -10)), 1)]),
+        # E4M3 saturation, poison first
+        (OP_MAX, DT_E4M3, [(lanes(f32_bits(500.0)), 1), (lanes(one), 0), (lanes(one), 0)]),
+        # FP32 overflow in the merge itself
+        (OP_SUM, DT_FP32, [(lanes(big), 0), (lanes(big), 1)]),
+    ]
+    for gap in (0, 20):
+        for index, (op, dtype, contributions) in enumerate(poisoned):
+            beat = padded_beats[index + (4 if gap else 0)]
+            for data, poison in contributions:
+                env.send(make_beat(padded, 0, beat, op, 0, data, len(contributions),
+                                   poison=poison, gap=gap, dtype=dtype))
+
     await env.drain()
     await read_back_all(env, slot, beats)
+    await read_back_all(env, padded, padded_beats)
     env.finish()
     for index in range(3):
         assert env.final_data.get((slot, beats[index])) is not None
+
+    # Each padded word must be poisoned, flagged and matched
+    for beat in padded_beats:
+        events = env.model.expected[(padded, beat)]
+        assert [(event.poison, event.seen) for event in events] == [(1, True)]
+        assert events[0].flags, f"model gives poisoned word {beat} no flags"
+    assert env.poison_flag_checks >= 2 * len(padded_beats) + 2, \
+        f"only {env.poison_flag_checks} poisoned events and read-backs compared with flags"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
