@@ -1042,7 +1042,7 @@ Window, states and duplicates      top::test_window_edges, top::test_sequence_wr
 Slots, quotas and the shared pool  top::test_no_free_slot, top::test_quota_limits,
                                    pipe::test_quota_and_shared_pool, pipe::test_alloc_meets_release
 Group commands                     top::test_group_lifecycle, pipe::test_destroy_and_recreate,
-                                   csr::test_group_commands
+                                   csr::test_group_commands, top::test_create_precedence
 Parent control packets             top::test_parent_control, top::test_root_control,
                                    top::test_parent_retx_every_state, top::test_nack_after_abort
 Retries and abort deadlines        top::test_retry_deadlines, top::test_retry_budget,
@@ -1060,6 +1060,8 @@ Faults, counters and interrupt     top::test_faults_and_counters, top::test_stal
                                    csr::test_fault_head_and_pop
 Registers and timer rule           top::test_registers, top::test_retention_rule,
                                    csr::test_reset_values, csr::test_retention_rule
+Register header                    csr::test_register_header, csr::test_register_header_fields,
+                                   csr::test_register_header_codes
 Egress back-pressure               top::test_egress_backpressure, top::test_abort_behind_stalled_sends,
                                    egress::test_done_backpressure
 Reset                              top::test_reset_mid_traffic, top::test_access_after_reset,
