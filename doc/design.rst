@@ -1054,7 +1054,8 @@ Replays and resends waiting        top::test_replay_burst_stalled, top::test_rep
                                    egress::test_drop_reserve_limit, egress::test_drop_reserve_full
 Memory errors                      top::test_ecc_single_bit, top::test_ecc_double_bit_open,
                                    top::test_ecc_poisoned_retain, top::test_ecc_poison_burst,
-                                   bank::test_ecc_merge, bank::test_ecc_read_back
+                                   bank::test_ecc_merge, bank::test_ecc_read_back,
+                                   pipe::test_poison_meets_reallocation
 Faults, counters and interrupt     top::test_faults_and_counters, top::test_stale_beats,
                                    fault::test_overflow, fault::test_interrupt,
                                    csr::test_fault_head_and_pop
