@@ -245,14 +245,14 @@ row recorded in the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this release's RTL and tests, with an empty HOME, limited to
-four cores (`JOBS=4 taskset -c 4-7 .ci/run`) of an 8-core machine whose
-other cores ran the full-design timing step and a layout, it took 2,127 s:
-`make lint` 51 s, `make elab` 151 s (in parallel), `make test` 1,085 s (225
-bench tests and 75 model tests passed, none failed), `make coverage-report`
-8 s, `make formal` 581 s (31 tasks passed) and `make mutants` 395 s (32 of
-33 killed, m05 proved equivalent by eqy). A run limited to two cores
-(`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of the previous
-release's RTL with eight fewer tests, took 3,587 s (59.8 minutes).
+six cores (`JOBS=6 taskset -c 2-7 .ci/run`) of an 8-core machine that also
+ran a layout, it took 1,698 s: `make lint` 46 s, `make elab` 145 s (in
+parallel), `make test` 896 s (226 bench tests and 75 model tests passed,
+none failed), `make coverage-report` 7 s, `make formal` 442 s (31 tasks
+passed) and `make mutants` 299 s (32 of 33 killed, m05 proved equivalent by
+eqy). A run limited to two cores (`JOBS=2 taskset -c 0,1 .ci/run`), on a
+clean clone of the previous release's RTL with nine fewer tests, took
+3,587 s (59.8 minutes).
 
 CI takes coverage from its own test run: `make test COVERAGE=1` builds every
 bench with Verilator line coverage, and `make coverage-report` merges the
