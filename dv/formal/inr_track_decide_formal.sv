@@ -358,13 +358,6 @@ module inr_track_decide_formal
     end
   end
 
-  function automatic child_count_t popcount(input logic [USED_RANKS-1:0] mask);
-    child_count_t count;
-    count = '0;
-    for (int rank = 0; rank < USED_RANKS; rank++) count = count + child_count_t'(mask[rank]);
-    return count;
-  endfunction
-
   always_comb begin
     a_group_known :
     assert (!i_rst_n || ctx_r.state inside {GROUP_FREE, GROUP_ACTIVE, GROUP_CLOSING});
@@ -381,7 +374,7 @@ module inr_track_decide_formal
 
     assign held_slot  = ctx_r.entries[entry].slot;
     assign held       = track_r[held_slot[SLOT_SEL_W-1:0]];
-    assign held_count = popcount(held.bitmap[USED_RANKS-1:0]);
+    assign held_count = child_count_t'($countones(held.bitmap[USED_RANKS-1:0]));
 
     always_comb begin
       a_entry_known : assert (!i_rst_n || 3'(ctx_r.entries[entry].state) <= 3'(ENTRY_RELEASED));

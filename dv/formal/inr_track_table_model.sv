@@ -65,16 +65,9 @@ module inr_track_table_model
 
   always_ff @(posedge i_clk) children_r <= children_r;
 
-  function automatic child_count_t popcount(input logic [USED_RANKS-1:0] mask);
-    child_count_t count;
-    count = '0;
-    for (int rank = 0; rank < USED_RANKS; rank++) count = count + child_count_t'(mask[rank]);
-    return count;
-  endfunction
-
   always_comb begin
     for (int group = 0; group < USED_GROUPS; group++) begin
-      o_child_count[group] = popcount(children_r[group]);
+      o_child_count[group] = child_count_t'($countones(children_r[group]));
     end
   end
 
@@ -128,7 +121,7 @@ module inr_track_table_model
         evt.seq         = i_seq;
         evt.cmd         = i_cmd;
         evt.children    = rank_mask_t'(children_r[i_group]);
-        evt.child_count = popcount(children_r[i_group]);
+        evt.child_count = o_child_count[i_group];
         evt.parent_port = i_parent_port;
         evt.up_rank     = i_up_rank;
         evt.root        = i_root;
