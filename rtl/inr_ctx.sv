@@ -31,8 +31,6 @@ module inr_ctx
     input  ctx_wb_t                                 i_wb
 );
 
-  // Cycles from a grant to the write-back stage
-  localparam int FLIGHT = EVENT_FLIGHT;
   localparam int RELEASE_DEPTH = 8;
   localparam int CHECK_DEPTH = 8;
   localparam int ROOM_W = CTRL_COUNT_W + 2;
@@ -119,13 +117,13 @@ module inr_ctx
   // in it, less what the grant of this cycle may emit. The event leaving the
   // flight window pushes no more than its own count, so the register never
   // overstates the room.
-  emit_t [FLIGHT-1:0] emit_r;
-  emit_t              grant_emit;
-  room_t              in_flight_r;
-  room_t              room_nxt;
-  logic               retry_room_r;
-  logic               abort_room_r;
-  logic               timer_room;
+  emit_t [EVENT_FLIGHT-1:0] emit_r;
+  emit_t                    grant_emit;
+  room_t                    in_flight_r;
+  room_t                    room_nxt;
+  logic                     retry_room_r;
+  logic                     abort_room_r;
+  logic                     timer_room;
 
   // Requests leave the abort reserve free, aborts may use it. Both compares
   // are registered, so a timer grant waits on one select.
@@ -308,8 +306,8 @@ module inr_ctx
       emit_r      <= '0;
       in_flight_r <= '0;
     end else begin
-      emit_r      <= {emit_r[FLIGHT-2:0], grant_emit};
-      in_flight_r <= in_flight_r + room_t'(grant_emit) - room_t'(emit_r[FLIGHT-1]);
+      emit_r      <= {emit_r[EVENT_FLIGHT-2:0], grant_emit};
+      in_flight_r <= in_flight_r + room_t'(grant_emit) - room_t'(emit_r[EVENT_FLIGHT-1]);
     end
   end
 
@@ -439,9 +437,9 @@ module inr_ctx
   a_no_grant_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !grant && !i_wb_valid);
 
-  function automatic room_t emit_sum(input emit_t [FLIGHT-1:0] emits);
+  function automatic room_t emit_sum(input emit_t [EVENT_FLIGHT-1:0] emits);
     room_t sum = '0;
-    for (int stage = 0; stage < FLIGHT; stage++) sum = sum + room_t'(emits[stage]);
+    for (int stage = 0; stage < EVENT_FLIGHT; stage++) sum = sum + room_t'(emits[stage]);
     return sum;
   endfunction
 
