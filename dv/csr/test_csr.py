@@ -634,6 +634,17 @@ class DirectDriver:
                 return data, resp
 
 
+async def start_direct(dut, seed):
+    """Start the clock and the neighbors for a test that drives reset and the port itself."""
+    neighbors = Neighbors(dut, random.Random(seed))
+    Clock(dut.i_clk, 2, unit="ns").start()
+    neighbors.idle()
+    cocotb.start_soon(neighbors.run())
+    driver = DirectDriver(dut)
+    await FallingEdge(dut.i_clk)
+    return driver
+
+
 async def hold_reset_and_check(dut, cycles):
     """Hold reset with every request valid, and check that nothing is accepted."""
     dut.i_rst_n.value = 0
@@ -684,13 +695,7 @@ async def first_cycle_access(dut, offset, data, read_offset):
 @cocotb.test()
 async def test_reset_handshakes(dut):
     """Ready is low only during reset, and the first cycle after reset is served."""
-    rng = random.Random(SEED + 10)
-    neighbors = Neighbors(dut, rng)
-    Clock(dut.i_clk, 2, unit="ns").start()
-    neighbors.idle()
-    cocotb.start_soon(neighbors.run())
-    driver = DirectDriver(dut)
-    await FallingEdge(dut.i_clk)
+    driver = await start_direct(dut, SEED + 10)
     await hold_reset_and_check(dut, 4)
 
     bresp, rresp, rdata = await first_cycle_access(dut, BY_NAME["RETRIES"].offset, 9,
@@ -726,13 +731,7 @@ async def test_reset_handshakes(dut):
 @cocotb.test()
 async def test_reset_with_responses_held(dut):
     """BVALID and RVALID held by the master are low from the first cycle of reset."""
-    rng = random.Random(SEED + 12)
-    neighbors = Neighbors(dut, rng)
-    Clock(dut.i_clk, 2, unit="ns").start()
-    neighbors.idle()
-    cocotb.start_soon(neighbors.run())
-    driver = DirectDriver(dut)
-    await FallingEdge(dut.i_clk)
+    driver = await start_direct(dut, SEED + 12)
     await hold_reset_and_check(dut, 2)
     await first_cycle_access(dut, BY_NAME["TIMEOUT"].offset, 4000, BY_NAME["ID"].offset)
 
