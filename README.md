@@ -246,10 +246,10 @@ row recorded in the table.
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this release's RTL and tests, with an empty HOME, limited to
 six cores (`JOBS=6 taskset -c 2-7 .ci/run`) of an 8-core machine that also
-ran a layout, it took 1,698 s: `make lint` 46 s, `make elab` 145 s (in
-parallel), `make test` 896 s (226 bench tests and 75 model tests passed,
-none failed), `make coverage-report` 7 s, `make formal` 442 s (31 tasks
-passed) and `make mutants` 299 s (32 of 33 killed, m05 proved equivalent by
+ran a layout, it took 1,744 s: `make lint` 55 s, `make elab` 179 s (in
+parallel), `make test` 900 s (226 bench tests and 75 model tests passed,
+none failed), `make coverage-report` 5 s, `make formal` 469 s (31 tasks
+passed) and `make mutants` 308 s (32 of 33 killed, m05 proved equivalent by
 eqy). A run limited to two cores (`JOBS=2 taskset -c 0,1 .ci/run`), on a
 clean clone of the previous release's RTL with nine fewer tests, took
 3,587 s (59.8 minutes).
