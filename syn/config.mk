@@ -115,8 +115,10 @@ endif
 # At 40% global routing of the context table overflowed around its 32
 # macros, which take most of the core, so it gets the bank's channels and
 # layers. Macros take most of the area of the payload queue and the pending
-# sends as well, so both get the same.
-ifneq ($(filter inr_ctx inr_ingress_align inr_egress_pending,$(DESIGN_NAME)),)
+# sends as well, so both get the same. The slot table and the timer wheel
+# left thousands of router violations around their macros at 40%, so they
+# get the same too.
+ifneq ($(filter inr_ctx inr_ingress_align inr_egress_pending inr_slot inr_retx,$(DESIGN_NAME)),)
 export CORE_UTILIZATION  = 25
 export MACRO_PLACE_HALO  = 6 4
 export MAX_ROUTING_LAYER = M9
