@@ -50,10 +50,11 @@ the following table.
 Field          Meaning
 =============  ==========================================================
 data           32 lanes. Lane l of beat j holds element 32j + l
-strb           Low for an empty transfer
+strb           Low for an empty transfer, which the bank drops
 stai, endi     First and last valid lane. stai is always 0
 last[0]        Closes the packet
-last[1]        Closes the operation
+last[1]        Closes the operation. The ingress sets both bits on the
+               beat of the last element
 slot, gen      Accumulator slot and its generation
 beat           Beat index within the slot, 0 to 31
 op, is_int     Operator and accumulation type
@@ -66,15 +67,16 @@ poison         Padding of a truncated packet
 
 The header stream is the parent of this stream. An ingress hands a header to
 the event pipeline before any of its payload moves on, and it never holds a
-header back to wait for payload. Empty transfers close header-only packets
-inside the ingress and are never routed to a bank.
+header back to wait for payload. A header-only packet makes no transfer, so
+the ingress never sends an empty one.
 
 Ingress
 =======
 
-Each ingress checks the header of the first beat in two stages, the CRC-32C
-over 224 bits in the first and the field checks in the second, and passes it
-to the event pipeline about four cycles after the first beat's handshake.
+Each ingress checks the header of the first beat in two stages. The first
+computes the CRC-32C over 224 bits and the field range compares, and the
+second compares the CRC and picks the first failing check. The header reaches
+the event pipeline about four cycles after the first beat's handshake.
 Meanwhile the payload is realigned and kept in a payload queue of 32 entries
 of 128 bytes, held in two 16-entry RAMs for even and odd entries so that the
 last beat of a packet can close two entries in one cycle. The queue covers
@@ -487,19 +489,20 @@ valid candidate.
 Slot return
 -----------
 
-A slot's quota returns to its group at the event that lets the slot go. The
-slot itself returns through an internal release event of the highest
-priority, once the slot's outstanding sends have reached zero and every
-ingress has delivered the packets that it had accepted before the release
-(16-bit released and delivered counters per ingress, compared with a snapshot
-of the released counters taken in the cycle of the free). A freed slot is written into the ring at the tail with
-its next generation, and it joins the free entries when the return queue
-passes it. The slot return table keeps only the snapshot of each ring
-position (64 bits), because the ring row already names the slot. When the
-prefetch has room, the slot is offered at P3 two cycles after it leaves the
-return queue. The banks do not wait for the return. They receive
-the slot's next generation on ``o_free`` one cycle after the free, so every
-word that reaches the slot after that is dropped and counted in STALE_BEATS.
+A slot's quota returns to its group at the event that lets the slot go, and
+that event queues an internal release event of the highest priority. The
+release event frees the slot if it has no outstanding send, and otherwise the
+last send-done frees it. A freed slot is written into the ring at the tail
+with its next generation, and it joins the free entries when the return queue
+passes it, once every ingress has delivered the packets that it had accepted
+before the free (16-bit released and delivered counters per ingress, compared
+with a snapshot of the released counters taken in the cycle of the free).
+The slot return table keeps only the snapshot of each ring position (64
+bits), because the ring row already names the slot. When the prefetch has
+room, the slot is offered at P3 two cycles after it leaves the return queue.
+The banks do not wait for the return. They receive the slot's next generation
+on ``o_free`` one cycle after the free, so every word that reaches the slot
+after that is dropped and counted in STALE_BEATS.
 
 A contribution that opens an operation while the last free slot is being
 returned therefore gets the slot or a no-slot NACK, depending on the cycle in
