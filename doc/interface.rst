@@ -129,9 +129,10 @@ tables), ABORT and NACK are header-only packets of one beat.
 
 A contribution carries either the group's type or its accumulation type
 (FP32 for the floating-point types, INT32 for INT32). An engine always sends
-its upward partial in the accumulation type. A RESULT carries the group's
-type. The engine accumulates every floating-point type in FP32 and narrows the
-final result to the group's type when it multicasts it.
+its upward partial in the accumulation type and its RESULT in the group's
+type, and it accepts a RESULT in either. The engine accumulates every
+floating-point type in FP32 and narrows the final result to the group's type
+when it multicasts it.
 
 Narrowing rounds to nearest, ties to even, and keeps subnormals. The rules
 at the edges of each format are listed in the following table, where the
@@ -158,7 +159,8 @@ and those raised by narrowing its elements. A result multicast and its
 replays carry the flags of the parent's RESULT unchanged, because the header
 leaves before the data is narrowed. A RESULT received in a narrow type is
 widened exactly, stored in FP32 and narrowed again for its multicast, so its
-elements come back with the bits they arrived with.
+elements come back with the bits they arrived with. A NaN is the exception,
+because it comes back as the canonical NaN of the type.
 
 Header and length errors
 ------------------------
@@ -229,11 +231,12 @@ Root multicast         RESULT        down       Children mask          OR over t
 Result multicast       RESULT        down       Children mask          From the parent's
                                                                        RESULT
 Replay                 RESULT        down       Sender's port          As multicast
-NACK                   NACK          down       Sender's port          0
+NACK                   NACK          reverse    Sender's port          0
 ABORT down             ABORT         down       Children mask          0
 ABORT to one child     ABORT         down       Sender's port          0
 ABORT up               ABORT         up         Parent port            0
 Retransmit request     RETX_REQUEST  down       Missing children       0
+Forwarded request      RETX_REQUEST  down       Children mask          0
 =====================  ============  =========  =====================  ====================
 
 Every outgoing header carries the group, the operation's sequence number and
@@ -474,14 +477,15 @@ Each abort and each entry into the closed period arms the group's deadline one
 retention time ahead. At expiry every ABORTED entry of the group is released,
 and a CLOSING group whose closed period has run becomes FREE.
 
-Each operation has one retry budget, shared by COLLECT and UPWAIT, and one
-abort deadline four timeouts after its first accepted contribution. Retry
-deadlines fall at one, two and three timeouts after that contribution. In
-COLLECT a retry sends a RETRANSMIT_REQUEST to the children whose bits are
-clear, and in UPWAIT it resends the partial upward. At the abort deadline the
-operation is aborted down, and up unless this is the root, with fault
-ABORT_TIMEOUT. Every accepted contribution therefore ends in a result or a
-reported abort within four timeouts plus one wheel period.
+Each operation has one retry budget, taken from RETRIES when it opens and
+shared by COLLECT and UPWAIT, and one abort deadline four timeouts after its
+first accepted contribution. Retry deadlines fall at one, two and three
+timeouts after that contribution. In COLLECT a retry sends a
+RETRANSMIT_REQUEST to the children whose bits are clear, and in UPWAIT it
+resends the partial upward. At the abort deadline the operation is aborted
+down, and up unless this is the root, with fault ABORT_TIMEOUT. Every
+accepted contribution therefore ends in a result or a reported abort within
+four timeouts plus one wheel period.
 
 Slot events
 -----------
@@ -536,7 +540,7 @@ Offset   Name              Access  Reset         Fields
 0x008    STATUS            RO      0             0 initialization done
 0x010    TIMEOUT           RW      4096          Retransmission timeout in cycles. Writes below
                                                  1,024 store 1,024
-0x014    RETRIES           RW      3             3:0 retry budget
+0x014    RETRIES           RW      3             3:0 retry budget. Values above 3 act as 3
 0x018    RETENTION         RW      16384         Retention time in cycles. Writes below 1,024
                                                  store 1,024
 0x020    IRQ_STATUS        RO      0             0 fault queue not empty
@@ -576,11 +580,19 @@ Faults and Counters
 ===================
 
 The fault queue holds 64 records. Each has a kind, group, sequence, slot and
-rank, where fields that do not apply read as 0. A record that finds the queue
-full is lost and increments FAULT_OVERFLOW. Header-error records from one
-ingress wait in a four-entry queue in front of the fault queue, and a record
-that finds that queue full is also lost, but every error is still counted.
-The fault kinds are listed in the following table.
+rank. The group and sequence are those of the packet or operation that caused
+the record. The rank is the sender rank of the packet, and it is 0 in a record
+of a timer, a slot event or a send-done. The slot is set only in records of
+kinds TRUNCATED, POISON, ABORT_RECEIVED, ABORT_TIMEOUT and POISONED_RETAIN
+whose operation held a slot, and it is 0 in every other record. A
+header-error record of an ingress carries the low 10 bits of the group field
+and the low 6 bits of the rank field as they were received.
+
+A record that finds the queue full is lost and increments FAULT_OVERFLOW.
+Header-error records from one ingress wait in a four-entry queue in front of
+the fault queue. A record that finds that queue full is lost without a count
+in FAULT_OVERFLOW, but its error counter still steps. The fault kinds are
+listed in the following table.
 
 ====  ===================  ===========================================================
 Kind  Name                 Cause
@@ -625,7 +637,7 @@ Index  Name                Counts
 14     NACK_WINDOW         NACKs sent, window
 15     NACK_STALE          NACKs sent, stale
 16     DUPLICATES          Duplicates dropped
-17     CTRL_DROPPED        Control packets dropped because the control queue was full
+17     CTRL_DROPPED        Control packets dropped for lack of room in the queue
 18     UNEXPECTED          Packets dropped because their state does not expect them
 19     REPLAYS             Replays sent, not counting those dropped
 20     ABORTS              Operations aborted
@@ -643,9 +655,13 @@ takes less than 128 cycles after the free can be merged instead, and is then
 not counted.
 
 Control packets (NACK, ABORT and retransmit requests) pass through a
-16-entry control queue. A NACK that finds it full is dropped and counted, so
-the ingress never waits for the egress. Four entries are reserved for
-aborts.
+16-entry control queue, in which four entries are reserved for aborts. A NACK
+or a retransmit request that would enter the reserve is dropped, and so is an
+ABORT that finds the queue full. The ABORT to the parent that follows an
+ABORT down needs an entry of its own and is dropped alone when only one is
+left. Every dropped packet is counted in CTRL_DROPPED, so the ingress never
+waits for the egress. Retry and abort deadlines are held back until the queue
+has room for their packets.
 
 Ordering
 ========
