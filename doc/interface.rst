@@ -600,15 +600,19 @@ Kind  Name                 Cause
 1     HDR_CRC              Header CRC mismatch
 2     HDR_LENGTH           Length or TKEEP error
 3     HDR_OPCODE           Invalid opcode
-4     HDR_TYPE             Invalid type, or not the group's type
+4     HDR_TYPE             Invalid type, or neither the group's type nor its
+                           accumulation type
 5     HDR_OPERATOR         Invalid operator, or not the group's operator
 6     HDR_COUNT            Element count outside 1 to 1,024
-7     HDR_MEMBERSHIP       Group or rank out of range, group not created, or rank not
-                           a child
+7     HDR_MEMBERSHIP       Group or rank out of range, group not created, rank not a
+                           child, or a downward packet at the root
 8     COUNT_MISMATCH       Element count differs from the operation's
-9     STALE                Contribution to a released operation or a closed group
+9     STALE                Contribution older than the base, to a released operation
+                           or opening one in a CLOSING group, or any packet in the
+                           closed period
 10    TRUNCATED            Payload ended before the element count
-11    POISON               Uncorrectable memory error in an open operation
+11    POISON               Uncorrectable memory error in an open operation, or a
+                           poisoned beat in the send that ends a phase
 12    ABORT_RECEIVED       ABORT or stale NACK received
 13    ABORT_TIMEOUT        Abort deadline reached
 14    POISONED_RETAIN      Duplicate to a retained operation whose slot is poisoned
