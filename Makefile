@@ -159,12 +159,18 @@ formal-%:
 # Synthesis and layout with the OpenROAD flow (outside CI)
 # ------------------------------------------------------------------------------
 
-.PHONY: synth pnr layout-table
+.PHONY: synth netlist pnr layout-table
 
-UNIT ?= inr_top
+UNIT     ?= inr_top
+TOP_SIZE ?=
+export TOP_SIZE
 
 synth:
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) synth
+
+# TOP_SIZE=reduced takes inr_top at the sizes of the netlist simulations
+netlist:
+	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) netlist
 
 pnr:
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) layout

@@ -6,7 +6,8 @@ module inr_top
   import inr_pkg::*;
   import inr_pipe_pkg::*;
 #(
-    parameter int BANK_SLOTS = SLOTS
+    parameter int SLOT_COUNT   = SLOTS,
+    parameter int WINDOW_BEATS = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -322,7 +323,7 @@ module inr_top
   for (genvar bank_index = 0; bank_index < BANKS; bank_index++) begin : g_bank
     inr_bank #(
         .BANK_ID  (bank_index),
-        .NUM_SLOTS(BANK_SLOTS)
+        .NUM_SLOTS(SLOT_COUNT)
     ) u_bank (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
@@ -403,7 +404,9 @@ module inr_top
       .i_wb             (ctx_wb)
   );
 
-  inr_slot u_slot (
+  inr_slot #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_slot (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .o_init_done      (slot_init_done),
@@ -428,7 +431,9 @@ module inr_top
       .o_free           (free)
   );
 
-  inr_track u_track (
+  inr_track #(
+      .TRACK_SLOTS(SLOT_COUNT)
+  ) u_track (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .o_init_done    (track_init_done),
@@ -459,7 +464,9 @@ module inr_top
   // Egress
   // ============================================================================
 
-  inr_egress u_egress (
+  inr_egress #(
+      .WINDOW_BEATS(WINDOW_BEATS)
+  ) u_egress (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_send_valid (send_valid),

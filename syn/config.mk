@@ -22,6 +22,12 @@ ifeq ($(DESIGN_NAME),inr_alu)
 export VERILOG_TOP_PARAMS = NUM_LANES 4
 endif
 
+# The netlist simulations take inr_top with 64 slots and four-beat egress
+# windows, because Icarus needs about 10 kB per cell to compile a netlist
+ifeq ($(DESIGN_NAME)$(TOP_SIZE),inr_topreduced)
+export VERILOG_TOP_PARAMS = SLOT_COUNT 64 WINDOW_BEATS 4
+endif
+
 # The crossbar has no submodule to lay out alone, so its port queues are cut
 # to one entry, the fewest that its parameter allows
 ifeq ($(DESIGN_NAME),inr_xbar)

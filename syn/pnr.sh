@@ -6,7 +6,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 UNIT [layout | synth | FLOW_TARGET...]" >&2
+  echo "usage: $0 UNIT [layout | synth | netlist | FLOW_TARGET...]" >&2
   exit 2
 fi
 
@@ -15,7 +15,7 @@ shift
 
 syn_dir=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$syn_dir")
-work=${BUILD:-$root/build}/pnr/$unit
+work=${BUILD:-$root/build}/pnr/$unit${TOP_SIZE:+-$TOP_SIZE}
 
 # Yosys abc hangs under a dumb terminal or a long TMPDIR
 export TMPDIR=/tmp
@@ -55,6 +55,10 @@ case "${1:-layout}" in
   synth)
     flow synth
     check synth
+    ;;
+  netlist)
+    flow synth
+    echo "netlist $(find "$work/results" -name 1_2_yosys.v)"
     ;;
   *)
     flow "$@"
