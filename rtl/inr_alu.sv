@@ -80,30 +80,53 @@ module inr_alu
   // Narrowing flags of the result
   // ============================================================================
 
-  dtype_e                 dtype_r[ALU_LATENCY];
-  logic   [NUM_LANES-1:0] lanes_r[ALU_LATENCY];
+  localparam int TYPE_STAGES = ALU_LATENCY - 1;
+
+  dtype_e                  dtype_r        [TYPE_STAGES];
+  logic    [NUM_LANES-1:0] lanes_r        [TYPE_STAGES];
+  // The classifiers read only their own fields of the format
+  /* verilator lint_off UNUSEDSIGNAL */
+  format_t                 format_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [NUM_LANES-1:0] narrow_lanes_r;
+  flags_t                  narrow_any;
+  flags_t                  narrow_flags_r;
 
   always_ff @(posedge i_clk) begin
     dtype_r[0] <= i_dtype;
     lanes_r[0] <= i_lanes;
-    for (int stage = 1; stage < ALU_LATENCY; stage++) begin
+    for (int stage = 1; stage < TYPE_STAGES; stage++) begin
       dtype_r[stage] <= dtype_r[stage-1];
       lanes_r[stage] <= lanes_r[stage-1];
     end
   end
 
-  // Combinational from the result registers, so that the bank can fold the
-  // flags into the word's metadata without a stage of its own. Only the flag
-  // logic of each lane is built.
+  // The type is decoded into its format fields a stage early, beside the
+  // result registers. Each field bit then drives the 32 classifiers, in place
+  // of three type bits that each drive every classifier through the decode.
+  always_ff @(posedge i_clk) begin
+    format_r       <= format_of(dtype_r[TYPE_STAGES-1]);
+    narrow_lanes_r <= narrows(dtype_r[TYPE_STAGES-1]) ? lanes_r[TYPE_STAGES-1] : '0;
+  end
+
+  // Only the flag logic of each lane is built
   always_comb begin
-    o_narrow_flags = '0;
+    narrow_any = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lanes_r[ALU_LATENCY-1][lane]) begin
-        o_narrow_flags = o_narrow_flags | narrow_flags(
-            dtype_r[ALU_LATENCY-1], narrow_classify(dtype_r[ALU_LATENCY-1], o_result[lane]));
+      if (narrow_lanes_r[lane]) begin
+        narrow_any = narrow_any |
+            narrow_flags_of(format_r, narrow_class_of(format_r, o_result[lane]));
       end
     end
   end
+
+  // The OR over the lanes is registered here, so the flags leave one cycle
+  // after the result and no path runs from the lanes into the bank
+  always_ff @(posedge i_clk) begin
+    narrow_flags_r <= narrow_any;
+  end
+
+  assign o_narrow_flags = narrow_flags_r;
 
   // ============================================================================
   // Assertions
@@ -129,14 +152,15 @@ module inr_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_int |-> ##ALU_LATENCY o_flags == '0);
 
+  // Narrowing flags follow the result by one cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !narrows(
       i_dtype
-  ) |-> ##ALU_LATENCY o_narrow_flags == '0);
+  ) |-> ##(ALU_LATENCY+1) o_narrow_flags == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_lanes == '0 |-> ##ALU_LATENCY o_narrow_flags == '0);
+      i_valid && i_lanes == '0 |-> ##(ALU_LATENCY + 1) o_narrow_flags == '0);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_narrow_flags));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !$isunknown(o_narrow_flags));
 `endif
 
 endmodule

@@ -65,9 +65,8 @@ package inr_alu_pkg;
   // flags leaves it unused, and synthesis then drops the shifter. Each
   // function reads only some fields of the format table.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic narrow_class_t narrow_classify(input dtype_e dtype,
+  function automatic narrow_class_t narrow_class_of(input format_t format,
                                                     input logic [LANE_W-1:0] data);
-    format_t                                format;
     logic              [  NARROW_EXP_W-1:0] exp_field;
     logic              [  NARROW_EXP_W-1:0] exp_eff;
     logic              [  NARROW_SIG_W-1:0] sig;
@@ -84,7 +83,6 @@ package inr_alu_pkg;
     logic                                   top_exp;
     narrow_class_t                          lane;
 
-    format = format_of(dtype);
     exp_field = data[LANE_W-2-:NARROW_EXP_W];
     exp_eff = exp_field == '0 ? NARROW_EXP_W'(1) : exp_field;
     sig = {exp_field != '0, data[NARROW_FRAC_W-1:0]};
@@ -125,6 +123,11 @@ package inr_alu_pkg;
     return lane;
   endfunction
 
+  function automatic narrow_class_t narrow_classify(input dtype_e dtype,
+                                                    input logic [LANE_W-1:0] data);
+    return narrow_class_of(format_of(dtype), data);
+  endfunction
+
   // ============================================================================
   // Range and flag rule
   // ============================================================================
@@ -141,21 +144,21 @@ package inr_alu_pkg;
         (narrow_beyond(format, lane) || lane.infinity && !format.has_infinity);
   endfunction
 
-  function automatic flags_t narrow_flags(input dtype_e dtype, input narrow_class_t lane);
-    format_t format;
-    logic    beyond;
-    flags_t  flags;
+  // Flags of a lane whose type narrows
+  function automatic flags_t narrow_flags_of(input format_t format, input narrow_class_t lane);
+    logic   beyond;
+    flags_t flags;
 
-    format = format_of(dtype);
-    beyond = narrow_beyond(format, lane);
-    flags  = '0;
-    if (narrows(dtype)) begin
-      flags.invalid   = lane.nan;
-      flags.overflow  = beyond && !format.saturates;
-      flags.inexact   = beyond || (!lane.nan && !lane.infinity && (lane.guard || lane.sticky));
-      flags.saturated = narrow_saturate(format, lane);
-    end
+    beyond          = narrow_beyond(format, lane);
+    flags.invalid   = lane.nan;
+    flags.overflow  = beyond && !format.saturates;
+    flags.inexact   = beyond || (!lane.nan && !lane.infinity && (lane.guard || lane.sticky));
+    flags.saturated = narrow_saturate(format, lane);
     return flags;
+  endfunction
+
+  function automatic flags_t narrow_flags(input dtype_e dtype, input narrow_class_t lane);
+    return narrows(dtype) ? narrow_flags_of(format_of(dtype), lane) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

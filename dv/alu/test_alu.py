@@ -86,6 +86,7 @@ class AluBench(PipeBench):
     def __init__(self, dut, seed):
         super().__init__(dut, seed, LATENCY)
         self.narrow_coverage = Counter()
+        self.narrow_due = None
 
     def count_narrowing(self, dtype, lane_flags, narrowed):
         """Narrowing outcomes of each type, and how often the lane mask mattered."""
@@ -146,12 +147,38 @@ class AluBench(PipeBench):
     def output_valid(self):
         return int(self.dut.o_valid.value)
 
+    # The narrowing flags leave one cycle after the result, so each output's
+    # flags are compared in the next cycle, and every run ends one idle cycle
+    # later to reach the last of them
+    def check(self, step_index):
+        if self.narrow_due is not None:
+            self.errors += self.compare_narrow(*self.narrow_due)
+            self.narrow_due = None
+        super().check(step_index)
+
+    async def run(self, steps):
+        await super().run(list(steps) + [None])
+
+    def compare_narrow(self, step_index, operation, results, narrowed):
+        got_narrowed = self.dut.o_merge_narrow_flags.value.to_unsigned()
+        if got_narrowed == narrowed:
+            return []
+        lanes = [lane for lane in range(LANES) if operation.lanes >> lane & 1]
+        raising = [f"{lane}:{results[lane]:08x}" for lane in lanes
+                   if model.lane_flags(operation.dtype, [results[lane]], 1)]
+        return [
+            f"step {step_index}: op {operation.op} int {operation.is_int} "
+            f"store {operation.store} type {operation.dtype} lanes {operation.lanes:08x}: "
+            f"narrowing flags {got_narrowed:04b}, expected {narrowed:04b}, "
+            f"raising lanes {raising[:6]}"
+        ]
+
     def compare(self, step_index, expected):
         dut = self.dut
         operation, results, flags, narrowed = expected
         got_results = model.unpack_lanes(dut.o_result.value.to_unsigned())
         got_flags = dut.o_flags.value.to_unsigned()
-        got_narrowed = dut.o_merge_narrow_flags.value.to_unsigned()
+        self.narrow_due = (step_index, operation, results, narrowed)
         errors = []
         for lane in range(LANES):
             if got_results[lane] != results[lane]:
@@ -165,16 +192,6 @@ class AluBench(PipeBench):
             errors.append(
                 f"step {step_index}: op {operation.op} int {operation.is_int} "
                 f"store {operation.store}: flags {got_flags:04b}, expected {flags:04b}"
-            )
-        if got_narrowed != narrowed:
-            lanes = [lane for lane in range(LANES) if operation.lanes >> lane & 1]
-            raising = [f"{lane}:{results[lane]:08x}" for lane in lanes
-                       if model.lane_flags(operation.dtype, [results[lane]], 1)]
-            errors.append(
-                f"step {step_index}: op {operation.op} int {operation.is_int} "
-                f"store {operation.store} type {operation.dtype} lanes {operation.lanes:08x}: "
-                f"narrowing flags {got_narrowed:04b}, expected {narrowed:04b}, "
-                f"raising lanes {raising[:6]}"
             )
         return errors
 
