@@ -431,8 +431,9 @@ module inr_bank
   word_meta_t result_meta;
   word_meta_t forward_meta;
   logic       result_event;
-  flags_t     final_narrow;
-  flags_t     forward_narrow_r;
+  logic       result_narrow;
+  logic       write_narrow_r;
+  logic       forward_narrow_r;
   lanes_t     result_r;
 
   assign alu_in      = stage_r[AGE_ALU_IN];
@@ -460,11 +461,11 @@ module inr_bank
   always_comb begin
     logic [MERGE_COUNT_W-1:0] count;
     logic                     reached;
-    count        = alu_out.meta.count + 1'b1;
-    reached      = count == alu_out.child_count;
-    result_meta  = alu_out.meta;
-    result_event = 1'b0;
-    final_narrow = '0;
+    count         = alu_out.meta.count + 1'b1;
+    reached       = count == alu_out.child_count;
+    result_meta   = alu_out.meta;
+    result_event  = 1'b0;
+    result_narrow = 1'b0;
     if (alu_out.read_back) begin
       result_meta.poison = alu_out.meta.poison || alu_out.err_double;
     end else if (alu_out.store) begin
@@ -480,16 +481,22 @@ module inr_bank
       result_meta.flags      = alu_out.meta.flags | i_alu_flags;
       result_meta.final_beat = alu_out.meta.final_beat || reached;
       result_event           = alu_out.meta.final_beat ? result_meta.poison : reached;
-      final_narrow           = reached ? i_alu_narrow_flags : '0;
+      result_narrow          = reached;
     end
-    forward_meta      = result_meta;
-    result_meta.flags = result_meta.flags | final_narrow;
+    forward_meta = result_meta;
   end
 
-  // The narrowing flags stay off the forward path. A forwarded successor
-  // takes them one stage later, long before its own metadata is read.
+  // The ALU registers the narrowing flags, so they arrive with the op in the
+  // write stage. The write stage and a forwarded successor, then one stage
+  // past the ALU input, OR them in there.
   always_ff @(posedge i_clk) begin
-    forward_narrow_r <= o_alu_valid && alu_in.forward ? final_narrow : '0;
+    if (!i_rst_n) begin
+      write_narrow_r   <= 1'b0;
+      forward_narrow_r <= 1'b0;
+    end else begin
+      write_narrow_r   <= i_alu_valid && result_narrow;
+      forward_narrow_r <= i_alu_valid && result_narrow && o_alu_valid && alu_in.forward;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -528,8 +535,8 @@ module inr_bank
     if (alu_in.forward) stage_nxt[AGE_ALU_IN+1].meta = forward_meta;
 
     // Narrowing flags of the forwarded predecessor
-    if (stage_r[AGE_ALU_IN+1].forward) begin
-      stage_nxt[AGE_ALU_IN+2].meta.flags = stage_r[AGE_ALU_IN+1].meta.flags | forward_narrow_r;
+    if (forward_narrow_r) begin
+      stage_nxt[AGE_ALU_IN+2].meta.flags = stage_r[AGE_ALU_IN+1].meta.flags | i_alu_narrow_flags;
     end
 
     stage_nxt[AGE_WRITE].meta        = result_meta;
@@ -554,13 +561,14 @@ module inr_bank
 
   // The write stage reads only some fields of the record
   /* verilator lint_off UNUSEDSIGNAL */
-  bank_op_t write_op;
+  bank_op_t   write_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     write_kill_nxt;
-  logic     write_kill_r;
-  logic     write_merge;
-  logic     write_scrub;
-  logic     write_counted;
+  word_meta_t write_meta;
+  logic       write_kill_nxt;
+  logic       write_kill_r;
+  logic       write_merge;
+  logic       write_scrub;
+  logic       write_counted;
 
   // The free that reaches free_r next cycle is compared here against the op
   // entering the write stage. This keeps the slot compare and its wide fanout
@@ -595,9 +603,14 @@ module inr_bank
   assign write_counted = stage_valid_r[AGE_WRITE] && !write_kill_r &&
       !(write_op.read_back && write_op.shadow);
 
+  always_comb begin
+    write_meta = write_op.meta;
+    if (write_narrow_r) write_meta.flags = write_op.meta.flags | i_alu_narrow_flags;
+  end
+
   inr_bank_word_enc u_write_enc (
       .i_data(result_r),
-      .i_meta(write_op.meta),
+      .i_meta(write_meta),
       .o_word(ram_wr_data)
   );
 
@@ -608,24 +621,22 @@ module inr_bank
   // Final-beat and poison events
   // ============================================================================
 
-  logic      final_valid_r;
   logic      poison_valid_r;
   slot_t     event_slot_r;
   gen_t      event_gen_r;
   beat_idx_t event_beat_r;
-  logic      event_poison_r;
-  flags_t    event_flags_r;
+  logic      final_valid_r;
+  slot_t     final_slot_r;
+  gen_t      final_gen_r;
+  beat_idx_t final_beat_r;
 
-  // The event ports have registers of their own, loaded as the op enters the
+  // The poison port has registers of its own, loaded as the op enters the
   // write stage, so that the write-stage slot bits only load the RAM address.
   // The enable keeps synthesis from merging them with the stage record.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      final_valid_r  <= 1'b0;
       poison_valid_r <= 1'b0;
     end else begin
-      final_valid_r <= stage_valid_r[AGE_WRITE-1] && !stage_nxt[AGE_WRITE].read_back &&
-          !write_kill_nxt && result_event;
       poison_valid_r <= stage_valid_r[AGE_WRITE-1] && !write_kill_nxt &&
           !(stage_nxt[AGE_WRITE].read_back && stage_nxt[AGE_WRITE].shadow) &&
           stage_nxt[AGE_WRITE].err_double;
@@ -634,22 +645,36 @@ module inr_bank
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[AGE_WRITE-1]) begin
-      event_slot_r   <= stage_nxt[AGE_WRITE].slot;
-      event_gen_r    <= stage_nxt[AGE_WRITE].gen;
-      event_beat_r   <= stage_nxt[AGE_WRITE].beat;
-      event_poison_r <= result_meta.poison;
-      event_flags_r  <= result_meta.flags;
+      event_slot_r <= stage_nxt[AGE_WRITE].slot;
+      event_gen_r  <= stage_nxt[AGE_WRITE].gen;
+      event_beat_r <= stage_nxt[AGE_WRITE].beat;
+    end
+  end
+
+  // The final-beat event waits for the narrowing flags and leaves one cycle
+  // after the write. Its flags, poison and data are those of the word just
+  // written, which the bypass register holds in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) final_valid_r <= 1'b0;
+    else final_valid_r <= write_merge && write_op.final_event;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[AGE_WRITE]) begin
+      final_slot_r <= event_slot_r;
+      final_gen_r  <= event_gen_r;
+      final_beat_r <= event_beat_r;
     end
   end
 
   assign o_final_valid = final_valid_r;
   assign o_final = '{
-          slot: event_slot_r,
-          gen: event_gen_r,
-          beat: event_beat_r,
-          poison: event_poison_r,
-          flags: event_flags_r,
-          data: result_r
+          slot: final_slot_r,
+          gen: final_gen_r,
+          beat: final_beat_r,
+          poison: ram_bypass_word_r.meta.poison,
+          flags: ram_bypass_word_r.meta.flags,
+          data: word_data(ram_bypass_word_r)
       };
 
   assign o_poison_valid = poison_valid_r;
@@ -705,7 +730,20 @@ module inr_bank
   // ============================================================================
 
 `ifndef SYNTHESIS
-  logic [STAGES-1:0] overlap;
+  logic       [STAGES-1:0] overlap;
+  final_evt_t              final_written_r;
+
+  // Event of the word written in the previous cycle
+  always_ff @(posedge i_clk) begin
+    final_written_r <= '{
+        slot: write_op.slot,
+        gen: write_op.gen,
+        beat: write_op.beat,
+        poison: write_meta.poison,
+        flags: write_meta.flags,
+        data: result_r
+    };
+  end
 
   // Other live ops on the word at issue. A forwarded op may only see its
   // predecessor one ALU pass ahead and the op before that, which writes now.
@@ -769,24 +807,37 @@ module inr_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&stale_pending_r));
   a_final_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_final_valid == (write_merge && write_op.final_event));
+      write_merge && write_op.final_event |=> o_final_valid);
+  a_final_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_final_valid |-> $past(
+      write_merge && write_op.final_event
+  ));
+  a_final_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_final_valid |-> o_final == final_written_r);
   a_poison_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_poison_valid == (write_counted && write_op.err_double));
-  a_event_fields :
+  a_poison_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_final_valid || o_poison_valid |-> event_slot_r == write_op.slot &&
-      event_gen_r == write_op.gen && event_beat_r == write_op.beat &&
-      event_poison_r == write_op.meta.poison && event_flags_r == write_op.meta.flags);
+      o_poison_valid |-> event_slot_r == write_op.slot && event_gen_r == write_op.gen);
   a_buffer_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       buffer_release && beat_take |-> buffer_release_index != alloc_index_r);
   a_bypass_merge_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_bypass && !stage_r[AGE_ISSUE].read_back && !stage_r[AGE_ISSUE].kill |-> write_scrub);
+  // The narrowing flags that the ALU presents belong to the op in the write
+  // stage, the merge that made its word final
+  a_write_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_narrow_r |-> stage_valid_r[AGE_WRITE] && !write_op.read_back && !write_op.store &&
+      write_op.meta.final_beat && write_op.meta.count == write_op.child_count);
   a_forward_narrow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      forward_narrow_r != '0 |-> stage_valid_r[AGE_ALU_IN+1] && stage_r[AGE_ALU_IN+1].forward);
+      forward_narrow_r |-> write_narrow_r && stage_valid_r[AGE_ALU_IN+1] &&
+      stage_r[AGE_ALU_IN+1].forward && same_word(
+      stage_r[AGE_ALU_IN+1], write_op
+  ));
   c_bypass_read_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_bypass && stage_r[AGE_ISSUE].read_back);
@@ -796,7 +847,7 @@ module inr_bank
   c_read_back_yield :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) read_back_yield != '0);
   c_forward_narrow :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) forward_narrow_r != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) forward_narrow_r && i_alu_narrow_flags != '0);
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_beat_ready, o_rd_ready, o_final_valid, o_rsp_valid, o_poison_valid, o_alu_valid, o_count}
