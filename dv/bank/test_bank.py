@@ -27,6 +27,11 @@ NUM_SLOTS = bench.PARAMETERS["NUM_SLOTS"]
 CLOCK_NS = 2
 RSP_LATENCY = 5
 
+# A lone merge writes its word 13 cycles after its handshake, and its
+# final-beat event leaves in the cycle after the write
+WRITE_LATENCY = 13
+EVENT_LATENCY = WRITE_LATENCY + 1
+
 # Longer than the queue can take to empty once the sources stop
 DRAIN_CYCLES = 200
 
@@ -631,8 +636,7 @@ async def test_free_near_write(dut):
     taken = []
     env.on_accept = lambda item, cycle: taken.append(cycle)
 
-    # The free takes effect one cycle after i_free, and a lone merge writes
-    # 13 cycles after its handshake
+    # The free takes effect one cycle after i_free
     for index, offset in enumerate(range(-3, 2)):
         slot = 130 + index
         beat = words_of(slot)[index % 8]
@@ -640,7 +644,7 @@ async def test_free_near_write(dut):
         taken.clear()
         env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 1))
         await env.wait_accept()
-        write = taken[0] + 13
+        write = taken[0] + WRITE_LATENCY
         env.free_schedule[write + offset] = (slot, 1)
         await env.drain()
 
@@ -650,8 +654,8 @@ async def test_free_near_write(dut):
             assert not events and stale == 1, \
                 f"free at write {offset:+d}: events {events}, {stale} stale"
         else:
-            assert events == [write] and stale == 0, \
-                f"free at write {offset:+d}: events {events}, {stale} stale, expected {[write]}"
+            assert events == [write + 1] and stale == 0, \
+                f"free at write {offset:+d}: events {events}, {stale} stale, expected {[write + 1]}"
         env.read(slot, beat)
         await env.drain()
     env.on_accept = None
@@ -758,7 +762,7 @@ async def test_merge_latency(dut):
     env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 1))
     await env.drain()
     latency = env.final_cycles[(slot, beat)][0] - taken[0]
-    assert latency == 13, f"lone merge: event {latency} cycles after the port"
+    assert latency == EVENT_LATENCY, f"lone merge: event {latency} cycles after the port"
 
     # A second merge k cycles behind the first: forwarded when it can issue one
     # ALU pass after the first, otherwise issued once the first has written
@@ -770,7 +774,10 @@ async def test_merge_latency(dut):
         env.send(make_beat(slot, 0, beat, OP_SUM, 1, int_lanes(rng), 2, gap=spacing - 1))
         await env.drain()
         assert taken[1] - taken[0] == spacing
-        expected = 18 if spacing <= 5 else max(24, spacing + 13)
+        if spacing <= 5:
+            expected = EVENT_LATENCY + 5
+        else:
+            expected = max(EVENT_LATENCY + 11, spacing + EVENT_LATENCY)
         latency = env.final_cycles[(slot, beat)][0] - taken[0]
         assert latency == expected, \
             f"merges {spacing} apart: event {latency} cycles after the first, expected {expected}"
@@ -940,8 +947,7 @@ async def test_read_back_priority(dut):
 # for at most four cycles in a row, and ready entries are taken round robin
 YIELD_LIMIT = 4
 QUEUE_ENTRIES = 16
-LONE_MERGE_LATENCY = 13
-LONE_MERGE_BOUND = LONE_MERGE_LATENCY + QUEUE_ENTRIES * (YIELD_LIMIT + 1)
+LONE_MERGE_BOUND = EVENT_LATENCY + QUEUE_ENTRIES * (YIELD_LIMIT + 1)
 
 # Cycles allowed per beat in the chained round before the test gives up
 CHAIN_CYCLES_PER_BEAT = 20
@@ -1006,7 +1012,7 @@ async def test_merges_behind_read_backs(dut):
         assert latency <= LONE_MERGE_BOUND, \
             f"merge {key} took {latency} cycles, bound {LONE_MERGE_BOUND}"
         latencies.append(latency)
-    assert max(latencies) > LONE_MERGE_LATENCY, "no merge waited in the collision queue"
+    assert max(latencies) > EVENT_LATENCY, "no merge waited in the collision queue"
 
     # Several children per word, interleaved, so that merges also wait in
     # the queue behind earlier merges of their word
@@ -1697,6 +1703,55 @@ async def test_narrow_flags_forwarding(dut):
             f"model gives word {key} narrowing flags {events[0].narrowed:#x}"
     dut._log.info(f"{len(keys)} words, {env.event_checks} events and {env.rsp_checks} "
                   f"read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_narrow_flags_adjacent(dut):
+    """Final merges of different words and types on consecutive cycles each take their own flags."""
+    env = BankEnv(dut)
+    await env.start()
+    rng = random.Random(random.getrandbits(32))
+
+    # Each value raises a flag in its own type and none in the other one, so
+    # flags or a format taken from a neighbouring op show up in either word
+    value = f32_bits
+    pairs = [
+        (DT_BF16, value(1 + 2 ** -8), DT_FP16),
+        (DT_E4M3, value(465.0), DT_FP16),
+        (DT_FP16, value(65520.0), DT_FP32),
+        (DT_E5M2, value(1.125), DT_BF16),
+        (DT_FP16, QUIET_NAN, DT_INT32),
+    ]
+    for raising, bits, quiet in pairs:
+        assert narrow_lane_flags(raising, bits) and not narrow_lane_flags(quiet, bits), \
+            f"reference: {bits:#010x} does not separate types {raising} and {quiet}"
+
+    keys = []
+    for slot in range(450, 458):
+        for index, beat in enumerate(words_of(slot)):
+            raising, bits, quiet = rng.choice(pairs)
+            raises = (slot + index) % 2 == 0
+            dtype = raising if raises else quiet
+            lanes = [0] * LANES
+            lanes[rng.randrange(LANES)] = bits
+            env.send(make_beat(slot, 0, beat, OP_SUM, int(dtype == DT_INT32), lanes, 1,
+                               dtype=dtype))
+            keys.append(((slot, beat), raises))
+    await env.drain()
+    assert env.ready_low_cycles == 0, f"port not ready in {env.ready_low_cycles} cycles"
+
+    for slot, beat in [key for key, _ in keys]:
+        env.read(slot, beat, tag=slot & 7)
+    await env.drain()
+    env.finish()
+
+    for key, raises in keys:
+        events = env.model.expected[key]
+        assert len(events) == 1 and bool(events[0].narrowed) == raises, \
+            f"model gives word {key} narrowing flags {events[0].narrowed:#x}"
+    assert seen_narrowed(env, [key for key, _ in keys]) == sum(raises for _, raises in keys)
+    dut._log.info(f"{len(keys)} words back to back, {env.event_checks} events and "
+                  f"{env.rsp_checks} read-backs checked")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
