@@ -187,33 +187,39 @@ Stage  Name                 Work
 5      Syndrome             SECDED syndromes of 16 pairs and the metadata
 6      Correct              Correction, identity for clear words, ALU operands
 7-11   ALU                  Five stages in inr_alu
-12     ALU output           New metadata and narrowing flags from the ALU output
-                            registers
-13     Write                Encode, write, event
+12     ALU output           New metadata from the ALU output registers
+13     Write                Narrowing flags from inr_alu, encode, write, poison
+                            report
+14     Event                Final-beat event of the word written
 =====  ===================  =======================================================
 
-A merge with nothing ahead of it raises its final-beat event 13 cycles after
-its handshake. The generation check for the write is made as the op enters
-stage 13, against every free up to the one that takes effect on the write
-cycle, and its result is registered. An op is therefore dropped, and counted
-in STALE_BEATS, when ``i_free`` of its slot is asserted at least one cycle
-before its write. The bank's error and stale counts reach the fault counters
-one cycle after the write. A beat that matches an op in flight waits in the collision
-queue (16 entries of control, with the beat data in a 24-entry RAM) and
-issues exactly one ALU pass behind its predecessor, taking the predecessor's
-result from the ALU output instead of the RAM. If it cannot reach the priority
-stage in time it reads the word again once the predecessor has written. The
-forward path runs from the ALU output registers into the ALU's first stage
-without a register of its own, because one more cycle would stretch a word's
-merge loop to six cycles and break the lockstep rate.
+A merge with nothing ahead of it writes its word 13 cycles after its handshake
+and raises its final-beat event 14 cycles after it. The generation check for
+the write is made as the op enters stage 13, against every free up to the one
+that takes effect on the write cycle, and its result is registered. An op is
+therefore dropped, and counted in STALE_BEATS, when ``i_free`` of its slot is
+asserted at least one cycle before its write. The bank's error and stale
+counts reach the fault counters one cycle after the write. A beat that matches
+an op in flight waits in the collision queue (16 entries of control, with the
+beat data in a 24-entry RAM) and issues exactly one ALU pass behind its
+predecessor, taking the predecessor's result from the ALU output instead of
+the RAM. If it cannot reach the priority stage in time it reads the word again
+once the predecessor has written. The forward path runs from the ALU output
+registers into the ALU's first stage without a register of its own, because
+one more cycle would stretch a word's merge loop to six cycles and break the
+lockstep rate.
 
 The new metadata of a word is formed from the ALU output registers and
-loaded into the write stage and the event registers. The narrowing flags
-come from the same registers through the flag logic of ``inr_alu`` and are
-ORed in there, so they add no stage and leave the event timing unchanged.
-The metadata forwarded to a colliding successor leaves them out, and the
-successor's record takes them one stage later, to keep the forward path as
-short as before.
+loaded into the write stage. ``inr_alu`` registers the narrowing flags of its
+result, so they arrive one cycle after the result, while the op is in the
+write stage. There they are ORed into the metadata ahead of the encoder if
+the op is the merge that made its word final (``write_narrow_r``). A
+colliding successor forwarded from the ALU output is then one stage past the
+ALU input, and its record takes the same flags there (``forward_narrow_r``),
+so the forward path carries no flag logic. No path runs from the ALU lanes
+through the flag OR into a bank register in one cycle. The assertions
+a_write_narrow and a_forward_narrow check that the flags are taken only for
+the merge in the write stage and for a forwarded successor of the same word.
 
 Each beat takes the lowest free entry of the beat buffer. The entry for the
 next beat is found a cycle ahead from the registered free map, once with the
@@ -222,9 +228,15 @@ one of the two. The valid inputs from the crossbar and from the egress read
 arbiter therefore reach the allocation through the handshake and a 2:1
 multiplexer alone.
 
-The final-beat and poison outputs are driven by registers of their own,
-loaded as an op enters the write stage. They change in the write cycle, and
-the slot bits of the write-stage record load only the RAM write address.
+The poison output is driven by registers of its own, loaded as an op enters
+the write stage, and changes in the write cycle. The final-beat event waits
+for the narrowing flags and leaves one cycle after the write. Its slot,
+generation and beat are a second rank behind the poison registers. Its flags,
+poison and data are read from ``ram_bypass_word_r``, which holds the word
+written in the previous cycle, so the event needs no register of its own over
+the 1,024 data bits (assertion a_final_fields). The slot bits of the
+write-stage record load only the RAM write address. An ``i_free`` asserted
+in the write cycle drops neither the write nor the event.
 
 The bank bench drives the lockstep pattern, four beats per word on
 consecutive cycles, at full rate. It measured 512 beats in 512 cycles with
@@ -239,15 +251,16 @@ table, with the cell count of the netlist before buffering.
 Slots  Cells    Macros  Unbuffered  Buffered    Worst path after buffering
                         setup (ps)  setup (ps)
 =====  =======  ======  ==========  ==========  ====================================
-64     43,211   99      +202.1      +527.8      ``i_rd_valid`` to the collision
-                                                queue
+64     43,348   99      +208.3      +497.8      ``i_rd_valid`` to ``o_beat_ready``
 512    131,933  631     -5,554.7    +528.3      ``i_rd_valid`` to the collision
                                                 queue
 =====  =======  ======  ==========  ==========  ====================================
 
-The 64-slot row was measured by make synth UNIT=inr_bank on the bank with
-its merge turn and round-robin choice of ready entries (see Read-back and
-errors below). The 512-slot row was measured by the same flow with the
+The 64-slot row was measured by make synth UNIT=inr_bank on the bank whose
+final-beat event leaves a cycle after the write. Its hold slack is +37.0 ps.
+The path from ``i_alu_narrow_flags`` through the metadata encoder to the RAM
+write data is 8 levels with +845.9 ps of slack, after an input delay of 30%
+of the clock that stands in for the ALU's flag register. The 512-slot row was measured by the same flow with the
 reduced size removed from the flow settings, before the narrowing flags, the
 RAM bypass and the merge turn were added, so it lacks the 1,172 flops of the
 bypass register. Both use the flow's area
@@ -274,7 +287,7 @@ with room is therefore refused for read-backs at most four cycles in a row,
 and a ready entry issues within 80 cycles (16 entries of five cycles each),
 not counting cycles in which a due entry issues. Without due entries, a
 merge that has no other op of its word in the bank raises its final-beat
-event at most 93 cycles after its handshake. The assertions a_port_wait and
+event at most 94 cycles after its handshake. The assertions a_port_wait and
 a_ready_wait check both limits. The turn is held in a register, so
 ``o_rd_ready`` still depends on flops alone.
 
@@ -359,22 +372,42 @@ Port                Meaning
                     ``i_valid``
 ``o_narrow_flags``  OR over the lanes set in ``i_lanes`` of the flags that
                     narrowing that lane of ``o_result`` to ``i_dtype`` raises.
-                    Valid with ``o_valid``, and 0 for FP32 and INT32
+                    Valid in the cycle after ``o_valid``, and 0 for FP32 and
+                    INT32
 ==================  ===============================================================
 
-The type and the lane mask travel beside the merge for its five cycles, and
-the flags are computed combinationally from the result registers. The classification of a lane
-(NaN, infinity, guard, sticky and range) and the flag rule are functions in
-``inr_alu_pkg``. A narrowing lane registers the classification and applies
-the rule and the rounding in its second stage, and the ALU applies both in
-one cycle and leaves the magnitude unused, so no shifter is built for it.
+The type and the lane mask travel beside the merge for its first four
+cycles. In the fifth the type is decoded into the fields of its format
+(``format_r``) and FP32 and INT32 clear the lane mask, so that each field bit
+loads the 32 classifiers in place of three type bits that load every lane
+through the decode. The classification of a lane (NaN, infinity, guard,
+sticky and range) and the flag rule are functions in ``inr_alu_pkg`` that
+take either the type or its format. A narrowing lane registers the
+classification and applies the rule and the rounding in its second stage.
+The merge classifies the result registers, applies the rule and registers
+the OR over the lanes in one cycle (``narrow_flags_r``), and it leaves the
+magnitude unused, so no shifter is built for it.
 
-With four lanes the ALU synthesizes to 13,234 cells before buffering (make
-synth UNIT=inr_alu). Its worst path runs from the type register through the
-flag logic of a lane to ``o_narrow_flags``, with +210.3 ps of setup slack
-before buffering and +108.1 ps after it, against an output delay of 30% of
-the clock. In the full design the path ends at the bank's metadata registers
-instead, after an OR and a multiplexer.
+The synthesized ALU is timed as the bank is, with 30% of the clock as input
+and output delay. The results are listed in the following table, with the
+cell count of the netlist before buffering. The 4-lane row was measured by
+make synth UNIT=inr_alu, and the 32-lane row by make synth UNIT=inr_alu
+VERILOG_TOP_PARAMS="NUM_LANES 32".
+
+=====  =======  ==========  ==========  ==========  ==============================
+Lanes  Cells    Unbuffered  Buffered    Flag path   Worst path after buffering
+                setup (ps)  setup (ps)  (ps)
+=====  =======  ==========  ==========  ==========  ==============================
+4      13,715   +475.6      +402.7      +725.4      ``i_data`` to a lane's early
+                                                    result, 23 levels
+32     106,893  +385.2      +336.2      +588.0      ``i_acc`` to a lane's early
+                                                    result, 24 levels
+=====  =======  ==========  ==========  ==========  ==============================
+
+The flag path runs from ``format_r`` through the classification of a lane and
+the OR over the lanes to ``narrow_flags_r``, in 27 levels at 4 lanes and 32
+at 32 lanes, and its slack is given after buffering. Hold slack is +69.6 ps
+at both sizes.
 
 Event Pipeline
 ==============
