@@ -112,7 +112,7 @@ always ready, averaged over 20,000 cycles.
 | FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,176 | `make test TESTCASE=test_throughput` |
 | BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,589 | `make test TESTCASE=test_throughput` |
 | FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,770 | `make test TESTCASE=test_throughput_nonroot` |
-| Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 34 | `make test TESTCASE=test_latency` |
+| Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 35 | `make test TESTCASE=test_latency` |
 | Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
 | Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar` |
 | Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar` |
@@ -129,7 +129,7 @@ table.
 | Coverage | `make coverage-report` | 98.9% of line points (703 of 711) and 99.2% of branch points (946 of 954), all 202 cover-point bins hit |
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
-| Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered (below) |
+| Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
 | Layout | `make pnr UNIT=...` | Nine units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_retx, inr_slot, inr_bank at 64 slots, inr_xbar, inr_ingress_align, inr_ingress_release, inr_egress_window and inr_egress_pack are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | Not run on an inr_top netlist (see known issues). It passed the csr and fault unit tests on those units' netlists, and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Not run on an inr_top netlist (see known issues). It passes on the inr_csr netlist of this tree's RTL, and fails there when reset is held for no cycle |
@@ -179,16 +179,18 @@ following table.
 | shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
 | whole design | 703 of 711 (98.9%) | 946 of 954 (99.2%) |
 
-`make synth` synthesized the full design at 512 slots on this tree with the
-flow's area script in 1 hour 19 minutes, with a peak of 7.5 GB. The timing
+`make synth` synthesized the full design at 512 slots with the flow's area
+script, on the tree before the narrowing flags were registered in the ALU, in 1 hour 19 minutes, with a peak of 7.5 GB. The timing
 step then buffered 676,943 high-fanout nets with 278,985 buffers in about 50
 minutes, on four cores of an 8-core machine shared with layouts and tests.
 Before placement at the slow corner with a 1,739 ps clock, data pins only and
 no wire load, the worst setup slack is -5,941.6 ps before buffering and
 +340.9 ps after it, and the worst hold slack is +73.8 ps, so the design meets
-575 MHz at this stage. The worst path runs from an ALU's type register
+575 MHz at this stage. The worst path ran from an ALU's type register
 through the narrowing-flag logic into its bank's final-event register, 39
-levels. The cells of each unit in the buffered netlist are listed in the
+levels. That path now ends in a register inside the ALU (see the unit rows
+of inr_alu below), and the full design has not been synthesized again since.
+The cells of each unit in the buffered netlist are listed in the
 following table.
 
 | Unit in `make synth` | Instances | Cells | RAM macros |
@@ -209,14 +211,14 @@ following table.
 
 Each unit was also synthesized alone, with 30% of the clock as input and
 output delay, giving the figures of the following table. The cell counts
-include the resizer's buffers. inr_bank, inr_slot and inr_csr were measured
-on this tree's RTL, inr_alu and inr_egress before the egress port was split
-into submodules, and the other units on earlier trees. Every unit's hold slack is positive
+include the resizer's buffers. inr_bank, inr_alu, inr_slot and inr_csr were
+measured on this tree's RTL, inr_egress before the egress port was split into
+submodules, and the other units on earlier trees. Every unit's hold slack is positive
 (+37.0 ps or more).
 
 | Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Setup slack before buffering | Setup slack |
 |---|---|---|---|---|
-| inr_bank, 64 slots | 51,415 | 99 | +202.1 ps | +527.8 ps |
+| inr_bank, 64 slots | 51,551 | 99 | +208.3 ps | +497.8 ps |
 | inr_xbar | 99,748 | 0 | +875.6 ps | +805.8 ps |
 | inr_ingress | 77,829 | 46 | +752.2 ps | +705.2 ps |
 | inr_slot | 37,614 | 12 | +293.6 ps | +244.6 ps |
@@ -225,8 +227,14 @@ into submodules, and the other units on earlier trees. Every unit's hold slack i
 | inr_track, 512 slots | 24,825 | 8 | +361.2 ps | +340.3 ps |
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
 | inr_csr | 3,032 | 0 | +932.2 ps | +950.2 ps |
-| inr_alu, 4 lanes | 13,866 | 0 | +210.3 ps | +108.1 ps |
+| inr_alu, 4 lanes | 14,380 | 0 | +475.6 ps | +402.7 ps |
+| inr_alu, 32 lanes | 112,155 | 0 | +385.2 ps | +336.2 ps |
 | inr_egress | 503,120 | 15 | +303.1 ps | +308.1 ps |
+
+The 32-lane row of inr_alu was measured by `make synth UNIT=inr_alu
+VERILOG_TOP_PARAMS="NUM_LANES 32"`. Before the narrowing flags were
+registered, that run failed setup by 53.0 ps after buffering, on the path from
+the type register through the 32 lanes' flag logic to `o_narrow_flags`.
 
 `make pnr` takes each unit through the OpenROAD flow from the one
 `syn/config.mk` and `syn/constraint.sdc`, and `make layout-table UNITS=...`
