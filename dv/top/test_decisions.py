@@ -9,9 +9,9 @@ import cocotb
 import numpy as np
 
 from env import SLICE_PORTS, SLICES, Inr, mask_of, slice_of
-from model import (PORTS, SEQUENCE_RANGE, SLOT_VISIT_PERIOD, Counter,
-                   Direction, DType, FaultKind, Header, NackReason, Opcode,
-                   build_frame, to_bytes)
+from model import (HEADER_BYTES, PORTS, SEQUENCE_RANGE, SLOT_VISIT_PERIOD,
+                   Counter, Direction, DType, FaultKind, Header, NackReason,
+                   Opcode, build_frame, to_bytes)
 
 # Cycles for a one-beat packet to cross the engine
 TRANSIT = 200
@@ -39,7 +39,7 @@ CELLS_PER_ROUND = 4
 # retention, so the mixed test resets the engine when fewer remain.
 ROUND_SLOTS = 32
 
-# Latest cycle offset of a decision packet within its round
+# Decision packets of a round enter within this many cycles, unless two share an ingress
 FIRE_SPREAD = 4
 
 
@@ -462,8 +462,9 @@ class Table:
             header = Header(opcode=Opcode.RESULT, dtype=DType.INT32, operator=0, direction=Direction.DOWN,
                             group=trial.gid, seq=seq, rank=0, count=count)
             frame = build_frame(header, to_bytes(self._data(trial, parent, count), DType.INT32))
+            # Payload ends inside element 1
             if "truncate" in options:
-                frame = inr.truncated(frame, 32 + 5)
+                frame = inr.truncated(frame, HEADER_BYTES + 5)
             return slice_of(parent), frame
 
         if kind == "retx":
