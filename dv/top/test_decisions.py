@@ -482,19 +482,26 @@ class Table:
 
         raise ValueError(f"{trial.cell.name}: unknown packet {words}")
 
-    async def fire(self, trials: list):
+    async def fire(self, trials: list, echo: bool = False):
         """Release the decision packets of a round in planned cycles, at most
-        FIRE_SPREAD apart unless two share an ingress."""
+        FIRE_SPREAD apart unless two share an ingress. With echo, a copy of
+        each follows on its ingress one to three cycles later."""
         inr = self.inr
         plan = []
         taken = set()
-        for trial in trials:
-            ingress, frame = self.decision(trial)
-            offset = self.rng.randrange(FIRE_SPREAD) if len(trials) > 1 else 0
+
+        def place(ingress, frame, trial, offset):
             while (ingress, offset) in taken:
                 offset += 1
             taken.add((ingress, offset))
             plan.append((offset, ingress, frame, trial))
+            return offset
+
+        for trial in trials:
+            ingress, frame = self.decision(trial)
+            offset = place(ingress, frame, trial, self.rng.randrange(FIRE_SPREAD) if len(trials) > 1 else 0)
+            if echo:
+                place(ingress, frame, None, offset + 1 + self.rng.randrange(3))
         plan.sort(key=lambda item: item[0])
 
         # Marks of the round
@@ -505,7 +512,8 @@ class Table:
 
         transfers = [(offset, inr.queue(ingress, frame, hold=True)) for offset, ingress, frame, _ in plan]
         for (_, transfer), (_, _, _, trial) in zip(transfers, plan):
-            trial.transfer = transfer
+            if trial is not None:
+                trial.transfer = transfer
         start = inr.cycle + 4
 
         def release(cycle):
@@ -527,13 +535,16 @@ class Table:
     # Checks
     # --------------------------------------------------------------------------
 
-    def cell_problems(self, trial: Trial) -> list:
-        """The model's decision against the table."""
+    def cell_problems(self, trial: Trial, echo: bool = False) -> list:
+        """The model's decision against the table. After an echo only the
+        first packet's decision is the cell's own."""
         cell = trial.cell
         outcome = trial.transfer.outcome
         problems = []
         if outcome.action != cell.outcome:
             problems.append(f"model decides {outcome.action}, the table says {cell.outcome}")
+        if echo:
+            return [f"{cell.name} (group {trial.gid}): {problem}" for problem in problems]
         sent = sorted(self.sent.get(trial.gid, [])[trial.sent_mark:])
         if sent != sorted(cell.sends):
             problems.append(f"model sends {sent}, the table says {sorted(cell.sends)}")
@@ -586,7 +597,7 @@ class Table:
         self.unmatched_mark = 0
         self.counter_offset[:] = 0
 
-    async def round(self, cells: list) -> list:
+    async def round(self, cells: list, echo: bool = False) -> list:
         if self.inr.model.unreserved() < ROUND_SLOTS:
             await self.restart()
         trials = []
@@ -596,12 +607,13 @@ class Table:
         tasks = [cocotb.start_soon(one(cell)) for cell in cells]
         for task in tasks:
             await task
-        before, problems = await self.fire(trials)
+        before, problems = await self.fire(trials, echo)
         await self.inr.wait_idle(timeout=3000)
         await self.inr.cycles(TRANSIT)
         for trial in trials:
-            problems += self.cell_problems(trial)
-        problems += self.count_problems(trials, before)
+            problems += self.cell_problems(trial, echo)
+        if not echo:
+            problems += self.count_problems(trials, before)
         names = ", ".join(trial.cell.name for trial in trials)
         problems += [f"{names}: {problem}" for problem in await self.port_problems()]
         for problem in problems:
@@ -609,12 +621,13 @@ class Table:
         return problems
 
 
-async def run_cells(inr: Inr, table: Table, rounds: list):
+async def run_cells(inr: Inr, table: Table, rounds: list, echo_every: int = 0):
     failed = []
-    for cells in rounds:
-        inr.log.info("cells %s", ", ".join(cell.name for cell in cells))
-        if await table.round(cells):
-            failed.append("+".join(cell.name for cell in cells))
+    for index, cells in enumerate(rounds):
+        echo = bool(echo_every) and index % echo_every == echo_every - 1
+        inr.log.info("cells %s%s", ", ".join(cell.name for cell in cells), ", each echoed" if echo else "")
+        if await table.round(cells, echo):
+            failed.append("+".join(cell.name for cell in cells) + (" echoed" if echo else ""))
     assert not failed, f"{len(failed)} of {len(rounds)} rounds failed: {failed}"
     await inr.finish()
 
@@ -644,10 +657,12 @@ async def test_decision_timed_cells(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_decision_cells_mixed(dut):
-    """Random cells on separate groups, their decision packets fired within four cycles."""
+    """Random cells on separate groups, their decision packets fired within four cycles.
+    Every other round sends each decision packet twice, so that the copy meets
+    the effect of the first in its own group."""
     inr = Inr(dut)
     await inr.start()
     table = Table(inr, MIXED_SEED, first_gid=500)
     pool = mixed_cells()
     rounds = [table.rng.sample(pool, CELLS_PER_ROUND) for _ in range(MIXED_ROUNDS)]
-    await run_cells(inr, table, rounds)
+    await run_cells(inr, table, rounds, echo_every=2)
