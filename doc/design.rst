@@ -1118,6 +1118,8 @@ Window, states and duplicates      top::test_window_edges, top::test_sequence_wr
                                    top::test_duplicates, top::test_wrong_direction_every_state,
                                    pipe::test_contribution_in_every_state,
                                    pipe::test_other_packets_in_every_state
+Decision table, cell by cell       top::test_decision_cells, top::test_decision_timed_cells,
+                                   top::test_decision_cells_mixed
 Slots, quotas and the shared pool  top::test_no_free_slot, top::test_quota_limits,
                                    pipe::test_quota_and_shared_pool, pipe::test_alloc_meets_release,
                                    pipe::test_free_ring_wrap
