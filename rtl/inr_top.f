@@ -5,6 +5,7 @@ inr_ingress_pkg.sv
 inr_egress_pkg.sv
 inr_pipe_pkg.sv
 inr_retx_pkg.sv
+inr_track_pkg.sv
 inr_alu_minmax.sv
 inr_alu_fp32_add.sv
 inr_alu_lane.sv
@@ -41,6 +42,10 @@ inr_slot_free.sv
 inr_slot_owner.sv
 inr_slot.sv
 inr_track_window.sv
+inr_track_decide_header.sv
+inr_track_decide_slot.sv
+inr_track_decide_timer.sv
+inr_track_decide_command.sv
 inr_track_decide.sv
 inr_track_ctrl.sv
 inr_track.sv

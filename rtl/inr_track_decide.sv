@@ -5,6 +5,7 @@
 module inr_track_decide
   import inr_pkg::*;
   import inr_pipe_pkg::*;
+  import inr_track_pkg::*;
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -23,47 +24,6 @@ module inr_track_decide
     output decide_t      o_out,
     output quota_t       o_unreserved
 );
-
-  localparam logic [SEQ_W-1:0] CLOSED_MARKER = 16'd1;
-  localparam logic [SEQ_W-1:0] GROUP_MARKER = 16'd0;
-
-  // ============================================================================
-  // Helpers
-  // ============================================================================
-
-  function automatic logic holds_slot(input entry_state_e state);
-    return state inside {ENTRY_COLLECT, ENTRY_UPWAIT, ENTRY_RETAIN};
-  endfunction
-
-  function automatic dtype_e accumulation_type(input dtype_e dtype);
-    return is_int_type(dtype) ? DT_INT32 : DT_FP32;
-  endfunction
-
-  function automatic rank_mask_t port_dest(input rank_t port);
-    return rank_mask_t'(port);
-  endfunction
-
-  function automatic timer_arm_t group_arm(input group_t group, input seq_t marker);
-    timer_arm_t arm;
-    arm           = '0;
-    arm.kind      = TIMER_GROUP;
-    arm.per_group = 1'b1;
-    arm.group     = group;
-    arm.seq       = marker;
-    return arm;
-  endfunction
-
-  function automatic timer_arm_t slot_arm(input timer_kind_e kind, input slot_t slot,
-                                          input gen_t gen, input group_t group, input seq_t seq);
-    timer_arm_t arm;
-    arm       = '0;
-    arm.kind  = kind;
-    arm.slot  = slot;
-    arm.gen   = gen;
-    arm.group = group;
-    arm.seq   = seq;
-    return arm;
-  endfunction
 
   // ============================================================================
   // Newest context and track entry
@@ -181,6 +141,7 @@ module inr_track_decide
   // start from them early. The release of s - 4 at completion comes late and
   // selects between two advances taken in parallel.
   logic              exists;
+  logic              owns_slot;
   logic              slot_timer_hit;
   logic              retention_hit;
   logic              deadline_hit;
@@ -190,10 +151,11 @@ module inr_track_decide
   logic              prev4_open;
 
   assign exists = group_context.state != GROUP_FREE;
-  // A slot deadline still belongs to the entry only with the same slot and
-  // generation, so an event of a freed or reallocated slot is ignored
-  assign slot_timer_hit = incoming.kind == EVT_TIMER && exists && in_window
-      && entry.slot == incoming.slot && track.gen == incoming.gen;
+  // An event of a slot still belongs to the entry only with the same slot
+  // and generation, so an event of a freed or reallocated slot is ignored
+  assign owns_slot = exists && in_window && entry.slot == incoming.slot
+      && track.gen == incoming.gen;
+  assign slot_timer_hit = incoming.kind == EVT_TIMER && owns_slot;
   assign retention_hit = slot_timer_hit && incoming.timer == TIMER_RETENTION
       && entry.state == ENTRY_RETAIN;
   assign deadline_hit = slot_timer_hit && entry.state inside {ENTRY_COLLECT, ENTRY_UPWAIT};
@@ -212,566 +174,262 @@ module inr_track_decide
   end
 
   // ============================================================================
-  // Decision
+  // Event view and defaults
   // ============================================================================
 
-  ctx_entry_t   next_context;
-  track_entry_t next_track;
-  quota_t       unreserved;
-  decide_t      out;
-  logic         is_data;
-  logic         count_ok;
+  decide_view_t event_view;
+  verdict_t     start;
   logic         candidate;
-  logic         free_entry;
-  logic         accept;
-  logic         complete;
-  logic         opened_below;
   rank_t        down_rank;
-  logic         abort_now;
-  logic         abort_up;
-  logic         resend;
-  fault_kind_e  abort_fault;
+
+  // The first remaining candidate was taken by the event one stage ahead
+  // when that event allocated
+  assign candidate = i_last.valid && i_last.alloc;
+  assign down_rank = group_context.root ? '0 : group_context.up_rank;
+
+  assign event_view = '{
+          evt: incoming,
+          ctx: group_context,
+          track: track,
+          entry: entry,
+          check: check,
+          index: index,
+          slot: slot,
+          exists: exists,
+          in_window: in_window,
+          older: older,
+          owns_slot: owns_slot,
+          down_rank: down_rank,
+          cand_valid: i_in.cand_valid[candidate],
+          cand: i_in.cand[candidate],
+          unreserved: i_unreserved,
+          retry_budget: i_retry_budget,
+          base_idle: base_idle,
+          any_below: any_below,
+          retention_hit: retention_hit,
+          deadline_hit: deadline_hit,
+          timer_released: timer_released
+      };
 
   always_comb begin
-    next_context = group_context;
-    next_track = track;
-    unreserved = i_unreserved;
-    out = '0;
-    free_entry = 1'b0;
-    accept = 1'b0;
-    opened_below = 1'b0;
-    abort_now = 1'b0;
-    abort_up = 1'b0;
-    resend = 1'b0;
-    abort_fault = FAULT_ABORT_RECEIVED;
+    start = '0;
+    start.ctx = group_context;
+    start.track = track;
+    start.unreserved = i_unreserved;
+    start.abort_fault = FAULT_ABORT_RECEIVED;
 
-    is_data = incoming.opcode inside {OPC_CONTRIBUTION, OPC_RESULT};
-    count_ok = !(in_window && holds_slot(entry.state)) || incoming.elem_count == track.elem_count;
-    candidate = i_last.valid && i_last.alloc;
-    down_rank = group_context.root ? '0 : group_context.up_rank;
+    start.out.valid = i_valid;
+    start.out.group = incoming.group;
+    start.out.ctx_write = incoming.kind != EVT_RELEASE;
+    start.out.track_slot = slot;
+    start.out.port = incoming.port;
+    start.out.dec_valid = incoming.kind == EVT_HDR;
+    start.out.dec.action = DEC_DROP;
+    start.out.alloc_index = index;
+    start.out.alloc_seq = incoming.seq;
 
-    out.valid = i_valid;
-    out.group = incoming.group;
-    out.ctx_write = incoming.kind != EVT_RELEASE;
-    out.track_slot = slot;
-    out.port = incoming.port;
-    out.dec_valid = incoming.kind == EVT_HDR;
-    out.dec.action = DEC_DROP;
-    out.alloc_index = index;
-    out.alloc_seq = incoming.seq;
+    // Fault record
+    start.out.fault.group = incoming.group;
+    start.out.fault.seq = incoming.seq;
+    start.out.fault.rank = incoming.kind == EVT_HDR ? incoming.rank : '0;
 
-    // Fault record fields of the event
-    out.fault.group = incoming.group;
-    out.fault.seq = incoming.seq;
-    out.fault.rank = incoming.kind == EVT_HDR ? incoming.rank : '0;
-
-    // Control packet fields shared by every kind
-    out.ctrl.pkt.group = incoming.group;
-    out.ctrl.pkt.seq = incoming.seq;
-    out.ctrl.pkt.dtype = group_context.dtype;
-    out.ctrl.pkt.op = group_context.op;
-    out.ctrl.parent_port = group_context.parent_port;
-    out.ctrl.up_rank = group_context.up_rank;
-    out.ctrl.pkt.nack_reason = NACK_NONE;
-
-    // Reply to the sender of a packet, which is the parent for a downward one
-    out.ctrl.pkt.down = !incoming.down;
-    out.ctrl.pkt.rank = incoming.down ? group_context.up_rank : down_rank;
-    out.ctrl.pkt.dest = incoming.down ? port_dest(group_context.parent_port) :
+    // Control packet, by default a reply to the sender, which is the parent
+    // for a downward packet
+    start.out.ctrl.pkt.group = incoming.group;
+    start.out.ctrl.pkt.seq = incoming.seq;
+    start.out.ctrl.pkt.dtype = group_context.dtype;
+    start.out.ctrl.pkt.op = group_context.op;
+    start.out.ctrl.pkt.nack_reason = NACK_NONE;
+    start.out.ctrl.pkt.down = !incoming.down;
+    start.out.ctrl.pkt.rank = incoming.down ? group_context.up_rank : down_rank;
+    start.out.ctrl.pkt.dest = incoming.down ? port_dest(group_context.parent_port) :
         port_dest(incoming.rank);
+    start.out.ctrl.parent_port = group_context.parent_port;
+    start.out.ctrl.up_rank = group_context.up_rank;
 
-    // Send fields shared by every kind
-    out.send.group = incoming.group;
-    out.send.seq = incoming.seq;
-    out.send.op = group_context.op;
-    out.send.slot = slot;
-    out.send.gen = track.gen;
-    out.send.elem_count = track.elem_count;
+    // Send request
+    start.out.send.group = incoming.group;
+    start.out.send.seq = incoming.seq;
+    start.out.send.op = group_context.op;
+    start.out.send.slot = slot;
+    start.out.send.gen = track.gen;
+    start.out.send.elem_count = track.elem_count;
+  end
 
+  // ============================================================================
+  // Decision by event kind
+  // ============================================================================
+
+  verdict_t header_verdict;
+  verdict_t slot_verdict;
+  verdict_t timer_verdict;
+  verdict_t command_verdict;
+  verdict_t event_verdict;
+
+  inr_track_decide_header u_header (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_view   (event_view),
+      .i_verdict(start),
+      .o_verdict(header_verdict)
+  );
+
+  inr_track_decide_slot u_slot (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_view   (event_view),
+      .i_verdict(start),
+      .o_verdict(slot_verdict)
+  );
+
+  inr_track_decide_timer u_timer (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_view   (event_view),
+      .i_verdict(start),
+      .o_verdict(timer_verdict)
+  );
+
+  inr_track_decide_command u_command (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_view   (event_view),
+      .i_verdict(start),
+      .o_verdict(command_verdict)
+  );
+
+  always_comb begin
     unique case (incoming.kind)
-
-      // ------------------------------------------------------------------------
-      // Headers
-      // ------------------------------------------------------------------------
-      EVT_HDR: begin
-        if (!exists || (!incoming.down && !check.member) || (incoming.down && check.root)) begin
-          out.fault_valid = 1'b1;
-          out.fault.kind = FAULT_HDR_MEMBERSHIP;
-          out.count.membership = 1'b1;
-        end else if (is_data && !check.type_ok) begin
-          out.fault_valid = 1'b1;
-          out.fault.kind  = FAULT_HDR_TYPE;
-          out.count.dtype = 1'b1;
-        end else if (is_data && !check.op_ok) begin
-          out.fault_valid = 1'b1;
-          out.fault.kind = FAULT_HDR_OPERATOR;
-          out.count.op = 1'b1;
-        end else if (is_data && !count_ok) begin
-          out.fault_valid = 1'b1;
-          out.fault.kind = FAULT_COUNT_MISMATCH;
-          out.count.count_mismatch = 1'b1;
-        end else if (group_context.state == GROUP_CLOSING && group_context.closed) begin
-          out.ctrl_valid = 1'b1;
-          out.ctrl.pkt.opcode = OPC_NACK;
-          out.ctrl.pkt.nack_reason = NACK_STALE;
-          out.fault_valid = 1'b1;
-          out.fault.kind = FAULT_STALE;
-        end else begin
-          unique case (incoming.opcode)
-            OPC_CONTRIBUTION: begin
-              if (incoming.down) begin
-                out.count.unexpected = 1'b1;
-              end else if (!in_window) begin
-                out.ctrl_valid = 1'b1;
-                out.ctrl.pkt.opcode = OPC_NACK;
-                out.ctrl.pkt.nack_reason = older ? NACK_STALE : NACK_WINDOW;
-                out.fault_valid = older;
-                out.fault.kind = FAULT_STALE;
-              end else begin
-                unique case (entry.state)
-                  ENTRY_IDLE: begin
-                    if (group_context.state == GROUP_CLOSING) begin
-                      out.ctrl_valid = 1'b1;
-                      out.ctrl.pkt.opcode = OPC_NACK;
-                      out.ctrl.pkt.nack_reason = NACK_STALE;
-                      out.fault_valid = 1'b1;
-                      out.fault.kind = FAULT_STALE;
-                    end else if ((group_context.own_left != '0 || unreserved != '0)
-                                 && i_in.cand_valid[candidate]) begin
-                      out.alloc = 1'b1;
-                      out.alloc_slot = i_in.cand[candidate];
-                      next_context.entries[index] = '{
-                          state: ENTRY_COLLECT,
-                          below: 1'b1,
-                          slot: i_in.cand[candidate].slot
-                      };
-                      next_track = '0;
-                      next_track.group = incoming.group;
-                      next_track.seq = incoming.seq;
-                      next_track.gen = i_in.cand[candidate].gen;
-                      next_track.elem_count = incoming.elem_count;
-                      next_track.retries_left = i_retry_budget;
-                      accept = 1'b1;
-                      opened_below = 1'b1;
-
-                      // Retry chain, or the abort deadline alone without a
-                      // budget
-                      out.arm_valid = 1'b1;
-                      out.arm = slot_arm(
-                        i_retry_budget == '0 ? TIMER_ABORT : TIMER_RETRY,
-                        i_in.cand[candidate].slot,
-                        i_in.cand[candidate].gen,
-                        incoming.group,
-                        incoming.seq
-                      );
-                    end else begin
-                      out.ctrl_valid = 1'b1;
-                      out.ctrl.pkt.opcode = OPC_NACK;
-                      out.ctrl.pkt.nack_reason = NACK_NO_SLOT;
-                    end
-                  end
-                  ENTRY_COLLECT: begin
-                    if (track.bitmap[incoming.rank]) out.count.duplicate = 1'b1;
-                    else accept = 1'b1;
-                  end
-                  ENTRY_UPWAIT: out.count.duplicate = 1'b1;
-                  ENTRY_RETAIN: begin
-                    if (!track.data_complete) begin
-                      out.count.duplicate = 1'b1;
-                    end else if (track.poison) begin
-                      out.ctrl_valid = 1'b1;
-                      out.ctrl_abort = 1'b1;
-                      out.ctrl.pkt.opcode = OPC_ABORT;
-                      out.fault_valid = 1'b1;
-                      out.fault.kind = FAULT_POISONED_RETAIN;
-                      out.fault.slot = entry.slot;
-                    end else begin
-                      out.send_valid = 1'b1;
-                      out.send.kind = SEND_REPLAY;
-                      out.send.dtype = group_context.dtype;
-                      out.send.rank = down_rank;
-                      out.send.dest = port_dest(incoming.rank);
-                      out.send.flags = track.flags;
-                      next_track.sends = track.sends + 1'b1;
-                      out.track_write = 1'b1;
-                      out.count.replay = 1'b1;
-                    end
-                  end
-                  ENTRY_ABORTED: begin
-                    out.ctrl_valid = 1'b1;
-                    out.ctrl_abort = 1'b1;
-                    out.ctrl.pkt.opcode = OPC_ABORT;
-                  end
-                  default: begin
-                    out.ctrl_valid = 1'b1;
-                    out.ctrl.pkt.opcode = OPC_NACK;
-                    out.ctrl.pkt.nack_reason = NACK_STALE;
-                    out.fault_valid = 1'b1;
-                    out.fault.kind = FAULT_STALE;
-                  end
-                endcase
-              end
-            end
-
-            OPC_RESULT: begin
-              if (incoming.down && in_window && entry.state == ENTRY_UPWAIT) begin
-                out.dec = '{
-                    action: DEC_STORE,
-                    slot: slot,
-                    gen: track.gen,
-                    child_count: group_context.child_count,
-                    dtype: group_context.dtype
-                };
-                out.send_valid = 1'b1;
-                out.send.kind = SEND_RESULT_MCAST;
-                out.send.dtype = group_context.dtype;
-                out.send.rank = down_rank;
-                out.send.multicast = 1'b1;
-                out.send.dest = group_context.children;
-                out.send.flags = incoming.flags;
-                next_context.entries[index].state = ENTRY_RETAIN;
-                next_track.flags = incoming.flags;
-                next_track.data_complete = 1'b0;
-                next_track.sends = track.sends + 1'b1;
-                out.track_write = 1'b1;
-                out.arm_valid = 1'b1;
-                out.arm = slot_arm(TIMER_RETENTION, slot, track.gen, incoming.group, incoming.seq);
-              end else begin
-                out.count.unexpected = 1'b1;
-              end
-            end
-
-            OPC_RETX_REQUEST: begin
-              if (!incoming.down) begin
-                out.count.unexpected = 1'b1;
-              end else if (in_window && entry.state == ENTRY_UPWAIT && track.data_complete) begin
-                resend = 1'b1;
-              end else if (in_window && entry.state == ENTRY_IDLE) begin
-                out.ctrl_valid = 1'b1;
-                out.ctrl.pkt.opcode = OPC_RETX_REQUEST;
-                out.ctrl.pkt.down = 1'b1;
-                out.ctrl.pkt.rank = down_rank;
-                out.ctrl.pkt.multicast = 1'b1;
-                out.ctrl.pkt.dest = group_context.children;
-              end else begin
-                out.count.unexpected = 1'b1;
-              end
-            end
-
-            // No slot or window reasons wait for the next retry
-            OPC_NACK: begin
-              if (incoming.down && in_window && entry.state == ENTRY_UPWAIT) begin
-                if (incoming.nack_reason == NACK_STALE) begin
-                  abort_now   = 1'b1;
-                  abort_fault = FAULT_ABORT_RECEIVED;
-                end
-              end else begin
-                out.count.unexpected = 1'b1;
-              end
-            end
-
-            // A child's ABORT opens an IDLE entry from below, the parent's
-            // does not
-            OPC_ABORT: begin
-              if (in_window && entry.state inside {ENTRY_IDLE, ENTRY_COLLECT, ENTRY_UPWAIT}) begin
-                abort_now = 1'b1;
-                abort_up = !incoming.down;
-                abort_fault = FAULT_ABORT_RECEIVED;
-                opened_below = !incoming.down && entry.state == ENTRY_IDLE;
-              end else begin
-                out.count.unexpected = 1'b1;
-              end
-            end
-
-            default: out.count.unexpected = 1'b1;
-          endcase
-        end
-      end
-
-      // ------------------------------------------------------------------------
-      // Send-done
-      // ------------------------------------------------------------------------
-
-      // Every send-done returns its reference to the slot. It changes the
-      // operation only while the entry still holds it in the phase that
-      // started the send.
-      EVT_DONE: begin
-        out.track_write  = 1'b1;
-        next_track.sends = track.sends - 1'b1;
-        if (next_track.sends == '0 && track.free_pending) begin
-          out.free_valid = 1'b1;
-          out.free_slot = '{slot: slot, gen: track.gen};
-          next_track.free_pending = 1'b0;
-        end
-
-        if (exists && in_window && entry.slot == incoming.slot && track.gen == incoming.gen
-            && ((incoming.send_kind == SEND_UP_PARTIAL && entry.state == ENTRY_UPWAIT)
-             || (incoming.send_kind inside {SEND_ROOT_MCAST, SEND_RESULT_MCAST}
-                 && entry.state == ENTRY_RETAIN))) begin
-          if (incoming.poisoned) begin
-            abort_now = 1'b1;
-            abort_up = entry.state != ENTRY_RETAIN;
-            abort_fault = FAULT_POISON;
-          end else if (incoming.sent) begin
-            next_track.data_complete = 1'b1;
-            if (incoming.send_kind == SEND_ROOT_MCAST) next_track.flags = incoming.flags;
-          end
-        end
-      end
-
-      // ------------------------------------------------------------------------
-      // Truncation and memory errors
-      // ------------------------------------------------------------------------
-      EVT_SLOT: begin
-        if (exists && in_window && holds_slot(
-                entry.state
-            ) && entry.slot == incoming.slot && track.gen == incoming.gen) begin
-          if (entry.state == ENTRY_RETAIN) begin
-            if (incoming.slot_evt == SLOT_EVT_TRUNCATED) begin
-              out.fault_valid = 1'b1;
-              out.fault.kind  = FAULT_TRUNCATED;
-              out.fault.slot  = incoming.slot;
-            end else begin
-              next_track.poison = 1'b1;
-              out.track_write   = 1'b1;
-            end
-          end else begin
-            abort_now = 1'b1;
-            abort_up = 1'b1;
-            abort_fault = incoming.slot_evt == SLOT_EVT_TRUNCATED ? FAULT_TRUNCATED : FAULT_POISON;
-          end
-        end
-      end
-
-      // ------------------------------------------------------------------------
-      // Timers
-      // ------------------------------------------------------------------------
-
-      // The group deadline releases every ABORTED entry, and an IDLE base
-      // entry once an entry past it was opened from below
-      EVT_TIMER: begin
-        if (retention_hit) free_entry = 1'b1;
-
-        // Retries share one budget across COLLECT and UPWAIT. A retry in
-        // UPWAIT before the partial has left keeps its unit.
-        if (deadline_hit && incoming.timer == TIMER_ABORT) begin
-          abort_now   = 1'b1;
-          abort_up    = 1'b1;
-          abort_fault = FAULT_ABORT_TIMEOUT;
-        end
-        if (deadline_hit && incoming.timer == TIMER_RETRY && track.retries_left != '0) begin
-          if (entry.state == ENTRY_COLLECT) begin
-            next_track.retries_left = track.retries_left - 1'b1;
-            out.track_write = 1'b1;
-            out.ctrl_valid = 1'b1;
-            out.ctrl.pkt.opcode = OPC_RETX_REQUEST;
-            out.ctrl.pkt.down = 1'b1;
-            out.ctrl.pkt.rank = down_rank;
-            out.ctrl.pkt.multicast = 1'b1;
-            out.ctrl.pkt.dest = group_context.children & ~track.bitmap;
-          end else if (track.data_complete) begin
-            next_track.retries_left = track.retries_left - 1'b1;
-            resend = 1'b1;
-          end
-        end
-        if (incoming.timer == TIMER_GROUP && exists && incoming.seq == CLOSED_MARKER) begin
-          if (group_context.state == GROUP_CLOSING && group_context.closed) begin
-            next_context.state = GROUP_FREE;
-            unreserved = unreserved + group_context.quota;
-          end
-        end
-        for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
-          if (timer_released[slot_index]) next_context.entries[slot_index].state = ENTRY_RELEASED;
-        end
-      end
-
-      // ------------------------------------------------------------------------
-      // Group check after a deadline that could not be armed at once
-      // ------------------------------------------------------------------------
-      EVT_CHECK: begin
-        if (exists && !group_context.closed && base_idle && any_below) begin
-          out.arm_valid = 1'b1;
-          out.arm = group_arm(incoming.group, GROUP_MARKER);
-        end
-      end
-
-      // ------------------------------------------------------------------------
-      // Group commands
-      // ------------------------------------------------------------------------
-      EVT_CMD: begin
-        out.rsp_valid  = 1'b1;
-        out.rsp.status = CMD_OK;
-        unique case (incoming.cmd)
-          CMD_CREATE: begin
-            if (group_context.state == GROUP_ACTIVE) begin
-              out.rsp.status = CMD_EXISTS;
-            end else if (group_context.state == GROUP_CLOSING) begin
-              out.rsp.status = CMD_CLOSING;
-            end else if (incoming.children == '0 || 3'(incoming.dtype) > 3'(DT_INT32) || 2'(incoming.op) > 2'(OP_MAX))
-            begin
-              out.rsp.status = CMD_BAD_CONFIG;
-            end else if (incoming.quota > unreserved) begin
-              out.rsp.status = CMD_NO_QUOTA;
-            end else begin
-              next_context = '0;
-              next_context.state = GROUP_ACTIVE;
-              next_context.children = incoming.children;
-              next_context.child_count = incoming.child_count;
-              next_context.parent_port = incoming.parent_port;
-              next_context.up_rank = incoming.up_rank;
-              next_context.root = incoming.root;
-              next_context.dtype = incoming.dtype;
-              next_context.op = incoming.op;
-              next_context.quota = incoming.quota;
-              next_context.own_left = incoming.quota;
-              next_context.base = incoming.seq;
-              unreserved = unreserved - incoming.quota;
-              out.created = 1'b1;
-            end
-          end
-          CMD_DESTROY: begin
-            if (group_context.state == GROUP_ACTIVE) next_context.state = GROUP_CLOSING;
-            else if (group_context.state == GROUP_CLOSING) out.rsp.status = CMD_CLOSING;
-            else out.rsp.status = CMD_NOT_FOUND;
-          end
-          default: ;
-        endcase
-      end
-
-      // ------------------------------------------------------------------------
-      // Slot release after the operation let go of it
-      // ------------------------------------------------------------------------
-      EVT_RELEASE: begin
-        out.track_write = 1'b1;
-        if (track.sends == '0) begin
-          out.free_valid = 1'b1;
-          out.free_slot = '{slot: slot, gen: track.gen};
-          next_track.free_pending = 1'b0;
-        end else begin
-          next_track.free_pending = 1'b1;
-        end
-        out.arm_valid = 1'b1;
-        out.arm = '{
-            kind: TIMER_RETENTION,
-            per_group: 1'b0,
-            slot: slot,
-            gen: track.gen,
-            group: '0,
-            seq: '0,
-            disarm: 1'b1
-        };
-      end
-
-      default: ;
+      EVT_HDR: event_verdict = header_verdict;
+      EVT_DONE, EVT_SLOT, EVT_RELEASE: event_verdict = slot_verdict;
+      EVT_TIMER, EVT_CHECK: event_verdict = timer_verdict;
+      EVT_CMD: event_verdict = command_verdict;
+      default: event_verdict = start;
     endcase
+  end
 
-    // --------------------------------------------------------------------------
-    // Upward resend from the slot
-    // --------------------------------------------------------------------------
-    if (resend) begin
-      out.send_valid = 1'b1;
-      out.send.kind = SEND_RESEND;
-      out.send.dtype = accumulation_type(group_context.dtype);
-      out.send.rank = group_context.up_rank;
-      out.send.dest = port_dest(group_context.parent_port);
-      next_track.sends = track.sends + 1'b1;
-      out.track_write = 1'b1;
-      out.count.resend = 1'b1;
+  // ============================================================================
+  // Steps shared by every kind
+  // ============================================================================
+
+  // Each step reads only some fields of the view and the context
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic send_req_t up_send(input send_req_t send, input ctx_entry_t ctx);
+    send.dtype = is_int_type(ctx.dtype) ? DT_INT32 : DT_FP32;
+    send.rank  = ctx.up_rank;
+    send.dest  = port_dest(ctx.parent_port);
+    return send;
+  endfunction
+
+  function automatic verdict_t resend_up(input decide_view_t view, input verdict_t verdict);
+    verdict.out.send_valid   = 1'b1;
+    verdict.out.send         = up_send(verdict.out.send, view.ctx);
+    verdict.out.send.kind    = SEND_RESEND;
+    verdict.track.sends      = view.track.sends + 1'b1;
+    verdict.out.track_write  = 1'b1;
+    verdict.out.count.resend = 1'b1;
+    return verdict;
+  endfunction
+
+  function automatic verdict_t merge(input decide_view_t view, input verdict_t verdict);
+    slot_t merge_slot;
+
+    merge_slot = verdict.ctx.entries[view.index].slot;
+    verdict.out.dec = '{
+        action: DEC_MERGE,
+        slot: merge_slot,
+        gen: verdict.track.gen,
+        child_count: view.ctx.child_count,
+        dtype: view.ctx.dtype
+    };
+    verdict.track.bitmap[view.evt.rank] = 1'b1;
+    verdict.track.arrived = verdict.track.arrived + 1'b1;
+    verdict.out.track_write = 1'b1;
+    verdict.out.track_slot = merge_slot;
+    return verdict;
+  endfunction
+
+  // The root multicasts the result and retains it, and any other node sends
+  // its partial up
+  function automatic verdict_t completion(input decide_view_t view, input verdict_t verdict);
+    slot_t merge_slot;
+
+    merge_slot                  = verdict.ctx.entries[view.index].slot;
+    verdict.track.data_complete = 1'b0;
+    verdict.track.sends         = verdict.track.sends + 1'b1;
+    verdict.out.send_valid      = 1'b1;
+    verdict.out.send.slot       = merge_slot;
+    verdict.out.send.gen        = verdict.track.gen;
+    verdict.out.send.elem_count = verdict.track.elem_count;
+    if (view.ctx.root) begin
+      verdict.ctx.entries[view.index].state = ENTRY_RETAIN;
+      verdict.out.send = down_send(verdict.out.send, view.ctx, '0);
+      verdict.out.send.kind = SEND_ROOT_MCAST;
+      verdict.out.arm_valid = 1'b1;
+      verdict.out.arm =
+          slot_arm(TIMER_RETENTION, merge_slot, verdict.track.gen, view.evt.group, view.evt.seq);
+    end else begin
+      verdict.ctx.entries[view.index].state = ENTRY_UPWAIT;
+      verdict.out.send = up_send(verdict.out.send, view.ctx);
+      verdict.out.send.kind = SEND_UP_PARTIAL;
     end
+    return verdict;
+  endfunction
 
-    // --------------------------------------------------------------------------
-    // Accepted contribution and completion
-    // --------------------------------------------------------------------------
+  function automatic verdict_t abort_operation(input decide_view_t view, input verdict_t verdict);
+    logic held;
 
-    // The child count less one is compared, so no increment sits ahead of it
-    complete = accept && (out.alloc ? last_child == '0 : track.arrived == last_child);
+    held = holds_slot(view.entry.state);
+    verdict.free_entry = held;
+    verdict.ctx.entries[view.index].state = ENTRY_ABORTED;
+    verdict.ctx.entries[view.index].below = view.entry.below || verdict.opened_below;
+    verdict.out = children_packet(verdict.out, OPC_ABORT, view.down_rank, view.ctx.children);
+    verdict.out.ctrl_abort = 1'b1;
+    verdict.out.ctrl.with_up = verdict.abort_up && !view.ctx.root;
+    verdict.out.fault_valid = 1'b1;
+    verdict.out.fault.kind = verdict.abort_fault;
+    verdict.out.fault.slot = held ? view.entry.slot : '0;
+    verdict.out.arm_valid = 1'b1;
+    verdict.out.arm = group_arm(view.evt.group, GROUP_MARKER);
+    verdict.out.count.aborted = 1'b1;
+    return verdict;
+  endfunction
 
-    if (accept) begin
-      out.dec = '{
-          action: DEC_MERGE,
-          slot: next_context.entries[index].slot,
-          gen: next_track.gen,
-          child_count: group_context.child_count,
-          dtype: group_context.dtype
-      };
-      next_track.bitmap[incoming.rank] = 1'b1;
-      next_track.arrived = next_track.arrived + 1'b1;
-      out.track_write = 1'b1;
-      out.track_slot = next_context.entries[index].slot;
-    end
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    if (complete) begin
-      next_track.data_complete = 1'b0;
-      next_track.sends = next_track.sends + 1'b1;
-      out.send_valid = 1'b1;
-      out.send.slot = next_context.entries[index].slot;
-      out.send.gen = next_track.gen;
-      out.send.elem_count = next_track.elem_count;
-      if (group_context.root) begin
-        next_context.entries[index].state = ENTRY_RETAIN;
-        out.send.kind = SEND_ROOT_MCAST;
-        out.send.dtype = group_context.dtype;
-        out.send.rank = '0;
-        out.send.multicast = 1'b1;
-        out.send.dest = group_context.children;
-        out.arm_valid = 1'b1;
-        out.arm = slot_arm(
-          TIMER_RETENTION,
-          next_context.entries[index].slot,
-          next_track.gen,
-          incoming.group,
-          incoming.seq
-        );
-      end else begin
-        next_context.entries[index].state = ENTRY_UPWAIT;
-        out.send.kind = SEND_UP_PARTIAL;
-        out.send.dtype = accumulation_type(group_context.dtype);
-        out.send.rank = group_context.up_rank;
-        out.send.dest = port_dest(group_context.parent_port);
-      end
-    end
+  verdict_t outcome;
+  logic     complete;
 
-    // --------------------------------------------------------------------------
-    // Abort of the event's operation
-    // --------------------------------------------------------------------------
-    if (abort_now) begin
-      free_entry = holds_slot(entry.state);
-      next_context.entries[index].state = ENTRY_ABORTED;
-      next_context.entries[index].below = entry.below || opened_below;
-      out.ctrl_valid = 1'b1;
-      out.ctrl_abort = 1'b1;
-      out.ctrl.pkt.opcode = OPC_ABORT;
-      out.ctrl.pkt.down = 1'b1;
-      out.ctrl.pkt.rank = down_rank;
-      out.ctrl.pkt.multicast = 1'b1;
-      out.ctrl.pkt.dest = group_context.children;
-      out.ctrl.with_up = abort_up && !group_context.root;
-      out.fault_valid = 1'b1;
-      out.fault.kind = abort_fault;
-      out.fault.slot = holds_slot(entry.state) ? entry.slot : '0;
-      out.arm_valid = 1'b1;
-      out.arm = group_arm(incoming.group, GROUP_MARKER);
-      out.count.aborted = 1'b1;
-    end
+  // The child count less one is compared, so no increment sits ahead of it
+  assign complete = event_verdict.accept
+      && (event_verdict.out.alloc ? last_child == '0 : track.arrived == last_child);
 
-    // --------------------------------------------------------------------------
-    // Group deadline for an IDLE base entry
-    // --------------------------------------------------------------------------
+  always_comb begin
+    outcome = event_verdict;
+    if (outcome.resend) outcome = resend_up(event_view, outcome);
+    if (outcome.accept) outcome = merge(event_view, outcome);
+    if (complete) outcome = completion(event_view, outcome);
+    if (outcome.abort_now) outcome = abort_operation(event_view, outcome);
 
     // An entry past an IDLE base opened from below arms the group deadline.
     // An abort arms it anyway. A root completion arms its retention deadline
     // in the same cycle, so the group deadline then follows from a check
     // event.
-    if (opened_below && past_base && base_idle && !abort_now) begin
-      if (out.arm_valid) begin
-        out.check_valid = 1'b1;
+    if (outcome.opened_below && past_base && base_idle && !outcome.abort_now) begin
+      if (outcome.out.arm_valid) begin
+        outcome.out.check_valid = 1'b1;
       end else begin
-        out.arm_valid = 1'b1;
-        out.arm = group_arm(incoming.group, GROUP_MARKER);
+        outcome.out.arm_valid = 1'b1;
+        outcome.out.arm       = group_arm(incoming.group, GROUP_MARKER);
       end
     end
 
-    out.track = next_track;
+    outcome.out.track = outcome.track;
   end
 
   // ============================================================================
@@ -793,19 +451,19 @@ module inr_track_decide
   logic                            closed_start;
   decide_t                         final_out;
 
-  assign release_any = free_entry || free_prev4;
-  assign apply = incoming.kind != EVT_RELEASE && next_context.state != GROUP_FREE;
+  assign release_any = outcome.free_entry || free_prev4;
+  assign apply = incoming.kind != EVT_RELEASE && outcome.ctx.state != GROUP_FREE;
   assign base_high_next = same_group ? i_last.ctx.base[SEQ_W-1:WINDOW_W] + 1'b1
                                      : i_in.base_high_next;
 
   inr_track_window u_window (
       .i_apply         (apply),
-      .i_ctx           (next_context),
+      .i_ctx           (outcome.ctx),
       .i_own_left      (group_context.own_left),
       .i_shared_held   (group_context.shared_held),
       .i_unreserved    (i_unreserved),
-      .i_unreserved_evt(unreserved),
-      .i_alloc         (out.alloc),
+      .i_unreserved_evt(outcome.unreserved),
+      .i_alloc         (outcome.out.alloc),
       .i_release       (release_any),
       .i_release4      (release4),
       .i_index4        (index4),
@@ -817,9 +475,9 @@ module inr_track_decide
   );
 
   always_comb begin
-    final_out = out;
+    final_out = outcome.out;
     final_out.release_valid = release_any;
-    final_out.release_slot = free_entry ? entry.slot : slot4;
+    final_out.release_slot = outcome.free_entry ? entry.slot : slot4;
     final_out.ctx = settled;
     if (closed_start) begin
       final_out.ctx.closed = 1'b1;
@@ -849,27 +507,24 @@ module inr_track_decide
   a_alloc_bypassed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && alloc_hit |-> hit_last);
 
-  a_send_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && incoming.kind == EVT_DONE |-> track.sends != '0);
-
   a_send_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && out.send_valid |-> next_track.sends != '0);
+      i_valid && outcome.out.send_valid |-> outcome.track.sends != '0);
 
   a_quota_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && incoming.kind != EVT_RELEASE && next_context.state != GROUP_FREE
-      |-> o_unreserved <= quota_t'(SLOTS) && settled.own_left <= next_context.quota);
+      i_valid && incoming.kind != EVT_RELEASE && outcome.ctx.state != GROUP_FREE
+      |-> o_unreserved <= quota_t'(SLOTS) && settled.own_left <= outcome.ctx.quota);
 
   // One arm per event, and a closed group never gets the plain group deadline
   a_one_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && closed_start |-> !out.arm_valid && !out.check_valid);
+      i_valid && closed_start |-> !outcome.out.arm_valid && !outcome.out.check_valid);
 
   a_closed_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && group_context.closed && out.arm_valid && out.arm.per_group |-> out.arm.seq == CLOSED_MARKER);
+      i_valid && group_context.closed && outcome.out.arm_valid && outcome.out.arm.per_group
+      |-> outcome.out.arm.seq == CLOSED_MARKER);
 
   // IDLE entries are never marked opened from below
   for (genvar slot_index = 0; slot_index < WINDOW; slot_index++) begin : g_below_assert
@@ -883,7 +538,7 @@ module inr_track_decide
 
   always_comb begin
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
-      released_state[slot_index] = next_context.entries[slot_index].state == ENTRY_RELEASED
+      released_state[slot_index] = outcome.ctx.entries[slot_index].state == ENTRY_RELEASED
           || (release4 && index4 == WINDOW_W'(slot_index));
     end
   end
@@ -898,23 +553,11 @@ module inr_track_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && exists |-> group_context.entries[group_context.base[WINDOW_W-1:0]].state != ENTRY_RELEASED);
 
-  // A retry asks only children that have not contributed, and spends budget
-  // that is there
-  a_request_missing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && incoming.kind == EVT_TIMER && out.ctrl_valid && !out.ctrl_abort
-      |-> out.ctrl.pkt.dest != '0 && (out.ctrl.pkt.dest & track.bitmap) == '0);
-
-  a_budget_spent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && incoming.kind == EVT_TIMER && next_track.retries_left != track.retries_left
-      |-> track.retries_left != '0 && next_track.retries_left == track.retries_left - 1'b1);
-
   c_track_written_at_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && hit_prev && !hit_last);
 
   a_release_holds_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && free_entry |-> !free_prev4);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && outcome.free_entry |-> !free_prev4);
 `endif
 
 endmodule
