@@ -408,6 +408,38 @@ beyond the abort reserve and an abort event needs two. A create command
 carries the window base from GRP_BASE in the event's sequence field, and the
 new context has that base with every entry IDLE.
 
+Decision stage
+--------------
+
+The P5 decision is made in ``inr_track_decide``. It selects the newest
+context and track entry from the bypasses, places the event's sequence number
+against the window, and finds the entries that a timer event releases. The
+result is one view of the event (``decide_view_t`` in ``inr_track_pkg``),
+from which a part of its own decides each event kind. The parts are listed
+in the following table.
+
+==========================  ==================================================
+Module                      Events decided
+==========================  ==================================================
+inr_track_decide_header     Headers, after the membership, type, operator,
+                            count and closed-group checks: contributions,
+                            RESULT, RETRANSMIT_REQUEST, NACK and ABORT
+inr_track_decide_slot       Send-done, truncation and memory-error events,
+                            slot release
+inr_track_decide_timer      Retry, abort, retention and group deadlines, group
+                            check
+inr_track_decide_command    Create and destroy
+==========================  ==================================================
+
+Every part starts from the same default outputs and returns a verdict
+(``verdict_t``), which ``inr_track_decide`` selects by the event kind. A part
+passes the defaults through for any other kind, so its line coverage counts
+only its own events. An upward resend, a merge, a completion and an abort are
+requested in the verdict and carried out in that order after the selection,
+and the group deadline for an IDLE base entry comes last. A poisoned send-done, an abort deadline and a child's ABORT therefore
+end an operation through the same logic. Quota accounting, the base advance
+and the start of the closed period follow in ``inr_track_window``.
+
 Retries and aborts
 ------------------
 
