@@ -46,8 +46,8 @@ package inr_track_pkg;
     logic [WINDOW-1:0]   timer_released;
   } decide_view_t;
 
-  // Outputs and table updates of one event, with the requests that the
-  // common steps after the event's own part act on
+  // Outputs and table writes of one event, and the requests that the steps
+  // shared by every kind act on
   typedef struct packed {
     decide_t      out;
     ctx_entry_t   ctx;
