@@ -40,7 +40,7 @@ the cycle of a pop, the send-done queue, which takes two pushes in one cycle,
 and the egress output queue (``inr_shift_queue``). Types shared by units are
 in ``inr_pkg``. Each unit that needs types of its own has a package beside it
 (``inr_alu_pkg``, ``inr_bank_pkg``, ``inr_ingress_pkg``, ``inr_egress_pkg``,
-``inr_pipe_pkg``, ``inr_retx_pkg``).
+``inr_pipe_pkg``, ``inr_retx_pkg``, ``inr_track_pkg``).
 
 Element Stream
 ==============
@@ -1359,7 +1359,7 @@ tile_area, smallest_kind, row_mask,        Constant functions, evaluated only at
 secded_column, flag_bit_crc, crc_matrix
 Default arm of identity()                  Operator code 3 is refused before it reaches a bank
 Default arm of the egress context state    The state register holds only the five defined codes
-Default opcode arm of inr_track_decide     The ingress drops every opcode outside 1 to 5
+Default arm of the header decision         The ingress drops every opcode outside 1 to 5
 =========================================  ===============================================================
 
 Verilator 5.052 leaves a case item whose statement is a ``return`` at a count

@@ -211,8 +211,8 @@ following table.
 
 Each unit was also synthesized alone, with 30% of the clock as input and
 output delay, giving the figures of the following table. The cell counts
-include the resizer's buffers. inr_bank, inr_alu, inr_slot and inr_csr were
-measured on this tree's RTL, inr_egress before the egress port was split into
+include the resizer's buffers. inr_bank, inr_alu, inr_track, inr_slot and
+inr_csr were measured on this tree's RTL, inr_egress before the egress port was split into
 submodules, and the other units on earlier trees. Every unit's hold slack is positive
 (+37.0 ps or more).
 
@@ -224,7 +224,7 @@ submodules, and the other units on earlier trees. Every unit's hold slack is pos
 | inr_slot | 37,614 | 12 | +293.6 ps | +244.6 ps |
 | inr_retx | 29,043 | 20 | +884.6 ps | +857.9 ps |
 | inr_fault | 24,193 | 0 | +332.6 ps | +286.0 ps |
-| inr_track, 512 slots | 24,825 | 8 | +361.2 ps | +340.3 ps |
+| inr_track, 512 slots | 25,372 | 8 | +353.8 ps | +272.3 ps |
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
 | inr_csr | 3,032 | 0 | +932.2 ps | +950.2 ps |
 | inr_alu, 4 lanes | 14,380 | 0 | +475.6 ps | +402.7 ps |
