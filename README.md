@@ -267,8 +267,11 @@ BVALID and RVALID were gated with it. inr_ctx is laid out at 25% utilization
 with wider macro halos and routing up to M9, as the bank is, and took 2 hours
 11 minutes on four threads of a shared machine, with a peak of 15.5 GB in
 detailed routing. inr_alu at 4 lanes took 32 minutes and inr_track 65 minutes.
-inr_track was laid out from a tree whose inr_track differs from this one only
-in assertion text and in a size parameter whose default is the product value.
+inr_track was laid out before its decision stage was split into parts. A
+Yosys miter of the old and the new decision module over all their inputs
+found them equivalent, but the split unit has not been laid out (it
+synthesizes to 25,372 cells, 919 more than before, with setup slack before
+buffering 14.8 ps better).
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
