@@ -270,8 +270,7 @@ detailed routing. inr_alu at 4 lanes took 32 minutes and inr_track 65 minutes.
 inr_track was laid out before its decision stage was split into parts. A
 Yosys miter of the old and the new decision module over all their inputs
 found them equivalent, but the split unit has not been laid out (it
-synthesizes to 25,372 cells, 919 more than before, with setup slack before
-buffering 14.8 ps better).
+synthesizes to 25,372 cells, 919 more than before).
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
