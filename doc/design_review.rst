@@ -20,7 +20,9 @@ Findings 30 to 33 came from running every bench on macro models that return
 unknown data where the macros' views state no value, from a probe of the
 bank and from a review of the egress's area. Findings 34 to 36 came from
 reading the known limits of this release against the rule that a release has
-no hang or lost operation. Each
+no hang or lost operation. Findings 37 to 39 came from reading the full-design
+synthesis, the size of the decision stage and the age of the protocol models'
+last run. Each
 finding was shown with a failing case. The fix is part of
 the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
@@ -347,3 +349,26 @@ bench and test, or the run, that covers the finding, in the form
        outputs are.
      - ``top::test_reset_with_responses_held``,
        ``csr::test_reset_with_responses_held``
+   * - 37
+     - At 32 lanes the path from an ALU's type and result registers through
+       every lane's narrowing classification and their OR into the bank's
+       final-event register has 39 levels, and no layout holds it. A 32-lane
+       ALU synthesized alone fails setup by 53 ps at its flag output.
+     - Medium
+     - The ALU decodes the type into format fields a stage early and
+       registers the OR of the lanes' flags. The bank ORs the flags into the
+       metadata in the write stage, and the final-beat event leaves one cycle
+       after the write.
+     - ``alu::test_narrow_flags_directed``, ``bank::test_narrow_flags_adjacent``,
+       ``bank::test_narrow_flags_forwarding``, ``top::test_latency``,
+       ``make synth UNIT=inr_alu``
+   * - 38
+     - The decision stage is one always_comb of about 560 lines over every
+       opcode and entry state, in a file of about 665 lines of logic, so a
+       slip in one opcode's arm is hard to find by reading.
+     - Low
+     - The decision is split into header, slot, timer and command parts,
+       each a submodule of its own. A Yosys miter over every input found the
+       old and new decision modules equivalent.
+     - ``make formal`` (``inr_track.decide``), ``pipe::test_random_traffic``,
+       ``top::test_decision_cells``, ``top::test_decision_cells_mixed``
