@@ -2,8 +2,9 @@
 # Makefile : check the Murphi models with rumur
 # ==============================================================================
 
-BUILD  ?= ../build/model
-MODELS := inr_protocol inr_pipeline
+BUILD   ?= ../build/model
+THREADS ?= 2
+MODELS  := inr_protocol inr_pipeline
 
 .PHONY: model
 model: $(MODELS:%=$(BUILD)/%.log)
@@ -12,7 +13,7 @@ $(BUILD):
 	mkdir -p $@
 
 $(BUILD)/%.c: %.m | $(BUILD)
-	rumur --deadlock-detection stuck --pack-state off --output $@ $<
+	rumur --threads $(THREADS) --deadlock-detection stuck --pack-state off --output $@ $<
 
 $(BUILD)/%.bin: $(BUILD)/%.c
 	cc -std=gnu11 -O2 -mcx16 -o $@ $< -lpthread
