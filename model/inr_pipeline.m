@@ -17,7 +17,8 @@ const
   INTERNAL      : 1;  -- timer, group timer and poison events per run
 
   -- Forwarding paths. P6 is the write-back stage and P7 the write that
-  -- left it in the previous cycle, which the read-first RAMs miss.
+  -- left it in the previous cycle. A RAM read of the row written in the
+  -- same cycle returns undefined data, and the P7 paths replace it.
   CTX_P2_FROM_P7 : true;
   CTX_P2_FROM_P6 : true;
   CTX_P4_FROM_P7 : true;
@@ -28,8 +29,8 @@ const
 
   -- Free-list candidates read at P3 that a decision must pass over
   CAND_P3_SKIP_P6 : true;
+  CAND_P4_SKIP_P6 : true;
   CAND_P5_SKIP_P6 : true;
-  CAND_P5_SKIP_P7 : true;
 
 type
   seq_t     : 0..SEQ_SPACE-1;
@@ -68,6 +69,7 @@ type
     arrived : array [child_t] of boolean;
     ticks   : tick_t;
     poison  : boolean;
+    gen     : gen_t;
   end;
 
   out_t : record
@@ -252,6 +254,7 @@ begin
       end;
       t.ticks  := 0;
       t.poison := false;
+      t.gen    := gen[e.slot];
     elsif reference & e.alloc then
       error "slot allocated for an entry that was not IDLE";
     end;
@@ -329,7 +332,9 @@ begin
     if isundefined(c.entry[i].slot) then
       return;
     end;
-    if c.entry[i].slot != e.slot | gen[e.slot] != e.gen then
+    -- The generation is compared against the track entry, which is how an
+    -- event of a slot freed or reallocated since is ignored.
+    if c.entry[i].slot != e.slot | t.gen != e.gen then
       return;
     end;
 
@@ -489,6 +494,7 @@ begin
     end;
     trk_ram[s].ticks  := DEADLINE;
     trk_ram[s].poison := true;
+    trk_ram[s].gen    := 1;
   end;
   undefine stage;
   undefine last;
@@ -602,49 +608,50 @@ end;
 -- Clock
 -- ==============================================================================
 
-procedure fifo_remove(s : slot_t);
-var k : 0..SLOTS;
+procedure fifo_pop();
 begin
-  k := 0;
   for i : slot_t do
-    if !isundefined(fifo[i]) then
-      if fifo[i] != s then
-        fifo[k] := fifo[i];
-        k := k + 1;
-      end;
-    end;
-  end;
-  for i : slot_t do
-    if i >= k then
+    if i = SLOTS - 1 then
       undefine fifo[i];
+    elsif isundefined(fifo[i + 1]) then
+      undefine fifo[i];
+    else
+      fifo[i] := fifo[i + 1];
     end;
   end;
 end;
 
-procedure cand_remove(var e : event_t; from : event_t);
-var k : 0..SLOTS;
-var c : array [slot_t] of slot_t;
+-- A one-place shift on the allocation flag of the older event, as in the
+-- RTL. It assumes that event took the first remaining candidate, which the
+-- free-list head check at P6 holds it to.
+procedure cand_skip(var e : event_t; from : event_t);
 begin
   if !isundefined(from.kind) & !isundefined(from.alloc) then
     if from.alloc then
-      undefine c;
-      k := 0;
       for i : slot_t do
-        if !isundefined(e.cand[i]) then
-          if e.cand[i] != from.slot then
-            c[k] := e.cand[i];
-            k := k + 1;
-          end;
+        if i = SLOTS - 1 then
+          undefine e.cand[i];
+        elsif isundefined(e.cand[i + 1]) then
+          undefine e.cand[i];
+        else
+          e.cand[i] := e.cand[i + 1];
         end;
       end;
-      e.cand := c;
     end;
   end;
 end;
 
--- Stage logic reads the registers as they stood at the start of the cycle,
--- and the RAMs and the free list return their contents from before this
--- cycle's write.
+function writes_track(e : event_t; s : slot_t) : boolean;
+begin
+  if isundefined(e.kind) | isundefined(e.slot) | isundefined(e.trk.ticks) then
+    return false;
+  end;
+  return e.slot = s;
+end;
+
+-- Stage logic reads the registers as they stood at the start of the cycle.
+-- The free list returns its contents from before this cycle's pop, and a
+-- RAM read of a row that P6 writes in the same cycle is undefined.
 procedure clock(n : event_t);
 var e1 : event_t;
 var e2 : event_t;
@@ -666,7 +673,7 @@ begin
   ctx_before := ctx_ram;
   trk_before := trk_ram;
 
-  -- P2: context data, forwarding, window classification
+  -- P2: context data and its bypass
   if !isundefined(e2.kind) then
     if CTX_P2_FROM_P7 then
       forward_context(e2, last);
@@ -674,18 +681,17 @@ begin
     if CTX_P2_FROM_P6 then
       forward_context(e2, stage[6]);
     end;
-    e2.class := classify(e2.view, e2.seq);
   end;
 
   -- P3: free-list candidates
   if !isundefined(e3.kind) then
     e3.cand := fifo;
     if CAND_P3_SKIP_P6 then
-      cand_remove(e3, stage[6]);
+      cand_skip(e3, stage[6]);
     end;
   end;
 
-  -- P4: context forwarding and track read
+  -- P4: context bypass, window classification and track read
   if !isundefined(e4.kind) then
     if CTX_P4_FROM_P7 then
       forward_context(e4, last);
@@ -701,7 +707,14 @@ begin
       end;
     end;
     if !isundefined(e4.slot) then
-      e4.read := trk_before[e4.slot];
+      if writes_track(stage[6], e4.slot) then
+        undefine e4.read;
+      else
+        e4.read := trk_before[e4.slot];
+      end;
+    end;
+    if CAND_P4_SKIP_P6 then
+      cand_skip(e4, stage[6]);
     end;
   end;
 
@@ -730,14 +743,11 @@ begin
 
     -- allocation
     i := e5.seq % WINDOW;
+    if CAND_P5_SKIP_P6 then
+      cand_skip(e5, stage[6]);
+    end;
     if e5.kind = EV_CONTRIB & e5.class = INSIDE then
       if e5.view.entry[i].state = IDLE then
-        if CAND_P5_SKIP_P7 then
-          cand_remove(e5, last);
-        end;
-        if CAND_P5_SKIP_P6 then
-          cand_remove(e5, stage[6]);
-        end;
         if isundefined(e5.cand[0]) then
           e5.noslot := true;
         else
@@ -760,24 +770,27 @@ begin
     undefine e5.cand;
 
     if !isundefined(e5.slot) then
-      e5.trk := e5.read;
       if e5.alloc then
+        undefine e5.trk;
         for d : child_t do
           e5.trk.arrived[d] := false;
         end;
         e5.trk.ticks  := 0;
         e5.trk.poison := false;
-      end;
+        e5.trk.gen    := gen[e5.slot];
+      else
+        e5.trk := e5.read;
 
-      -- A new owner starts from a cleared entry, so a write of the
-      -- previous owner still in P6 or P7 is not forwarded to it.
-      if TRK_P5_FROM_P7 & !e5.alloc then
-        forward_track(e5, last);
+        -- A new owner starts from a cleared entry, so a write of the
+        -- previous owner still in P6 or P7 is not forwarded to it.
+        if TRK_P5_FROM_P7 then
+          forward_track(e5, last);
+        end;
+        if TRK_P5_FROM_P6 then
+          forward_track(e5, stage[6]);
+        end;
       end;
-      if TRK_P5_FROM_P6 & !e5.alloc then
-        forward_track(e5, stage[6]);
-      end;
-      assert !isundefined(e5.trk.ticks) "track copy of a slot that P4 did not read";
+      assert !isundefined(e5.trk.ticks) "track copy undefined at the decision";
     end;
 
     e5.credit := credits > 0;
@@ -807,13 +820,19 @@ begin
   if !isundefined(e6.kind) then
     commit(e6);
     if e6.alloc then
-      fifo_remove(e6.slot);
+      assert !isundefined(fifo[0]) & fifo[0] = e6.slot
+        "allocation not from the head of the free list";
+      fifo_pop();
     end;
   end;
 
-  -- P1: context read
+  -- P1: context read. The row written by P6 in this cycle reads undefined.
   if !isundefined(e1.kind) then
-    e1.view := ctx_before;
+    if holds_context(stage[6]) then
+      undefine e1.view;
+    else
+      e1.view := ctx_before;
+    end;
   end;
 
   -- only the copies stay for forwarding
@@ -898,6 +917,25 @@ ruleset s : slot_t do
     n.seq  := owner[s];
     n.slot := s;
     n.gen  := gen[s];
+    clock(n);
+  end;
+end;
+
+-- An event of an older generation that carries the slot's new owner. Slot
+-- events can wait in the owner lookup and timer events at P0 while their
+-- slot is freed and reallocated, and only the generation in the track entry
+-- then tells them apart.
+ruleset s : slot_t; k : kind_t do
+  rule "cycle, stale slot or timer event granted"
+    isundefined(sent.kind) & owned(s) & internal_left > 0 & (k = EV_POISON | k = EV_TIMER)
+  ==>
+  var n : event_t;
+  begin
+    internal_left := internal_left - 1;
+    new_event(n, k);
+    n.seq  := owner[s];
+    n.slot := s;
+    n.gen  := (gen[s] + 1) % 2;
     clock(n);
   end;
 end;
