@@ -15,6 +15,12 @@ const
   DEPTH        : 1;  -- packets in flight per link and direction
   FAULTS       : 1;  -- poison or truncation events per run
 
+  -- A replay or resend that finds the context busy waits in one place per
+  -- node when these are set, and is dropped otherwise. Both are off to keep
+  -- the run of make model under five minutes.
+  ENGINE_WAIT  : false;
+  ROOT_WAIT    : false;
+
 type
   child_t      : scalarset(2);
   seq_t        : 0..SEQS-1;
@@ -26,7 +32,7 @@ type
 
   entry_state_t  : enum { IDLE, COLLECT, UPWAIT, RETAIN, ABORTED, RELEASED };
   send_kind_t    : enum { SEND_PARTIAL, SEND_MULTICAST, SEND_REPLAY, SEND_RESEND };
-  up_kind_t      : enum { UP_CONTRIBUTION, UP_CONTRIBUTION_TORN, UP_ABORT };
+  up_kind_t      : enum { UP_CONTRIBUTION, UP_ABORT };
   down_kind_t    : enum { DN_RESULT, DN_REQUEST, DN_ABORT,
                           DN_NACK_NO_SLOT, DN_NACK_WINDOW, DN_NACK_STALE };
   source_state_t : enum { WAITING, SENT, DONE };
@@ -69,6 +75,7 @@ type
     entry   : array [seq_t] of entry_t;
     slot    : array [slot_index_t] of slot_t;
     context : context_t;
+    waiting : context_t;  -- replay or resend waiting for the context
   end;
 
 var
@@ -131,6 +138,27 @@ begin
   return !isundefined(n.context.kind);
 end;
 
+function send_waits(var n : node_t) : boolean;
+begin
+  return !isundefined(n.waiting.kind);
+end;
+
+-- A slot stays while a send in the context or waiting for it still reads it.
+function slot_read(var n : node_t; i : slot_index_t) : boolean;
+begin
+  if context_busy(n) then
+    if n.context.slot = i then
+      return true;
+    end;
+  end;
+  if send_waits(n) then
+    if n.waiting.slot = i then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 procedure advance_base(var n : node_t);
 begin
   for s : seq_t do
@@ -142,7 +170,7 @@ end;
 
 procedure free_slot(var n : node_t; i : slot_index_t);
 begin
-  if context_busy(n) & n.context.slot = i then
+  if slot_read(n, i) then
     n.slot[i].draining := true;
   else
     undefine n.slot[i];
@@ -211,6 +239,19 @@ begin
   n.context.torn := false;
 end;
 
+-- The one waiting place is the scaled form of the 64 in the engine.
+procedure queue_send(var n : node_t; k : send_kind_t; s : seq_t; wait : boolean);
+begin
+  if !context_busy(n) then
+    start_send(n, k, s);
+  elsif wait & !send_waits(n) then
+    n.waiting.kind := k;
+    n.waiting.seq  := s;
+    n.waiting.slot := n.entry[s].slot;
+    n.waiting.torn := false;
+  end;
+end;
+
 procedure new_slot(var n : node_t; i : slot_index_t; s : seq_t);
 begin
   n.slot[i].owner    := s;
@@ -262,7 +303,7 @@ begin
   release_older(root, s);
 end;
 
-procedure root_contribution(c : child_t; s : seq_t; torn : boolean; truncated : boolean);
+procedure root_contribution(c : child_t; s : seq_t; truncated : boolean);
 var i : 0..SLOTS;
 var full : boolean;
 begin
@@ -303,6 +344,9 @@ begin
       if !context_busy(root) then
         start_send(root, SEND_REPLAY, s);
         root.context.target := c;
+      elsif ROOT_WAIT & !send_waits(root) then
+        queue_send(root, SEND_REPLAY, s, true);
+        root.waiting.target := c;
       end;
       return;
 
@@ -319,7 +363,6 @@ begin
     end;
 
     -- accept and merge
-    assert !torn "root: torn partial merged";
     assert !root.slot[e.slot].merged[c] "root: child counted twice";
     e.arrived[c] := true;
     root.slot[e.slot].merged[c] := true;
@@ -366,9 +409,7 @@ procedure root_receive(c : child_t; s : seq_t; k : up_kind_t);
 begin
   switch k
   case UP_CONTRIBUTION:
-    root_contribution(c, s, false, false);
-  case UP_CONTRIBUTION_TORN:
-    root_contribution(c, s, true, false);
+    root_contribution(c, s, false);
   case UP_ABORT:
     root_abort_from_child(c, s);
   end;
@@ -448,9 +489,7 @@ begin
         source_abort(c, s);
         return;
       end;
-      if !context_busy(n) then
-        start_send(n, SEND_REPLAY, s);
-      end;
+      queue_send(n, SEND_REPLAY, s, ENGINE_WAIT);
 
     case ABORTED, RELEASED:
       source_abort(c, s);
@@ -463,8 +502,8 @@ end;
 
 procedure engine_resend(c : child_t; s : seq_t);
 begin
-  if engine[c].entry[s].complete & !context_busy(engine[c]) then
-    start_send(engine[c], SEND_RESEND, s);
+  if engine[c].entry[s].complete then
+    queue_send(engine[c], SEND_RESEND, s, ENGINE_WAIT);
   end;
 end;
 
@@ -477,9 +516,17 @@ begin
   alias n : engine[c]; e : engine[c].entry[s] do
     switch e.state
     case UPWAIT:
-      -- a resend still reading the slot sees the store overwrite it
-      if context_busy(n) & n.context.slot = e.slot then
-        n.context.torn := true;
+      -- A resend that reads the slot after the store carries the result,
+      -- so it ends with the discard flag.
+      if context_busy(n) then
+        if n.context.slot = e.slot then
+          n.context.torn := true;
+        end;
+      end;
+      if send_waits(n) then
+        if n.waiting.slot = e.slot then
+          n.waiting.torn := true;
+        end;
       end;
       n.slot[e.slot].result  := true;
       n.slot[e.slot].settled := false;
@@ -611,7 +658,7 @@ ruleset c : child_t; s : seq_t; k : up_kind_t do
   begin
     up[c][s][k] := up[c][s][k] - 1;
     faults_left := faults_left - 1;
-    root_contribution(c, s, false, true);
+    root_contribution(c, s, true);
   end;
 
   rule "up packet lost"
@@ -753,9 +800,17 @@ begin
   end;
 
   undefine root.context;
-  if root.slot[i].draining then
+  if root.slot[i].draining & !slot_read(root, i) then
     undefine root.slot[i];
   end;
+end;
+
+rule "root starts a waiting send"
+  !context_busy(root) & send_waits(root)
+==>
+begin
+  root.context := root.waiting;
+  undefine root.waiting;
 end;
 
 rule "root group deadline releases a forgotten operation"
@@ -868,17 +923,18 @@ ruleset c : child_t do
     alias n : engine[c]; sl : engine[c].slot[i] do
       switch n.context.kind
       case SEND_PARTIAL:
+        assert !n.context.torn "engine: upward partial overwritten by a RESULT";
         if n.entry[s].state = UPWAIT then
           n.entry[s].complete := true;
           sl.settled := true;
         end;
         if !sl.poison then
-          send_up(c, s, n.context.torn ? UP_CONTRIBUTION_TORN : UP_CONTRIBUTION);
+          send_up(c, s, UP_CONTRIBUTION);
         end;
 
       case SEND_RESEND:
-        if !sl.poison then
-          send_up(c, s, n.context.torn ? UP_CONTRIBUTION_TORN : UP_CONTRIBUTION);
+        if !sl.poison & !n.context.torn then
+          send_up(c, s, UP_CONTRIBUTION);
         end;
 
       case SEND_MULTICAST:
@@ -905,7 +961,7 @@ ruleset c : child_t do
       end;
 
       undefine n.context;
-      if sl.draining then
+      if sl.draining & !slot_read(n, i) then
         undefine engine[c].slot[i];
       end;
     end;
@@ -913,6 +969,14 @@ ruleset c : child_t do
 end;
 
 ruleset c : child_t do
+  rule "engine starts a waiting send"
+    !context_busy(engine[c]) & send_waits(engine[c])
+  ==>
+  begin
+    engine[c].context := engine[c].waiting;
+    undefine engine[c].waiting;
+  end;
+
   rule "engine group deadline releases a forgotten operation"
     forgotten(engine[c])
   ==>
@@ -963,16 +1027,18 @@ begin
       end;
     end;
     if !isundefined(n.slot[i].owner) & n.slot[i].draining then
-      if !context_busy(n) then
-        return false;
-      end;
-      if n.context.slot != i then
+      if !slot_read(n, i) then
         return false;
       end;
     end;
   end;
   if context_busy(n) then
     if isundefined(n.slot[n.context.slot].owner) then
+      return false;
+    end;
+  end;
+  if send_waits(n) then
+    if isundefined(n.slot[n.waiting.slot].owner) then
       return false;
     end;
   end;
@@ -1003,7 +1069,7 @@ invariant "the root bitmap matches the merged data"
 
 function node_quiet(var n : node_t) : boolean;
 begin
-  if context_busy(n) then
+  if context_busy(n) | send_waits(n) then
     return false;
   end;
   for s : seq_t do
