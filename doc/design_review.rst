@@ -372,3 +372,16 @@ bench and test, or the run, that covers the finding, in the form
        old and new decision modules equivalent.
      - ``make formal`` (``inr_track.decide``), ``pipe::test_random_traffic``,
        ``top::test_decision_cells``, ``top::test_decision_cells_mixed``
+   * - 39
+     - The pipeline model gave a context or track read of the row written in
+       the same cycle its old contents, checked timer and poison events
+       against one generation for all copies, and had no stale event that
+       meets a reallocation. The RAM read rule makes such a read undefined,
+       and the RTL checks generations in the track copy, so the model no
+       longer described the event pipeline that it checks.
+     - Medium
+     - The model follows the read rule, the track copy's generation, the
+       free list's skips by position and stale events carrying the new
+       owner. Removing any one of its ten forwarding and skip rules makes it
+       fail.
+     - ``make model``, ``top::test_model_cases``

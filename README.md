@@ -133,7 +133,7 @@ table.
 | Layout | `make pnr UNIT=...` | Nine units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_retx, inr_slot, inr_bank at 64 slots, inr_xbar, inr_ingress_align, inr_ingress_release, inr_egress_window and inr_egress_pack are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | Not run on an inr_top netlist (see known issues). It passed the csr and fault unit tests on those units' netlists, and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Not run on an inr_top netlist (see known issues). It passes on the inr_csr netlist of this tree's RTL, and fails there when reset is held for no cycle |
-| Protocol models | `make model` | Both Murphi models ran to completion on an earlier release, with the figures in `model/README.rst`. Not run on this tree |
+| Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (143 s) and the pipeline model in 2,755,075 states (62 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
 
 `make test` runs each unit's bench under `dv/` (`alu`, `bank`, `ingress`,
 `xbar`, `egress`, `pipe` for inr_ctx, inr_slot and inr_track together,
