@@ -266,7 +266,7 @@ inr_csr was laid out before its AXI4-Lite responses gained a reset and before
 BVALID and RVALID were gated with it. inr_ctx is laid out at 25% utilization
 with wider macro halos and routing up to M9, as the bank is, and took 2 hours
 11 minutes on four threads of a shared machine, with a peak of 15.5 GB in
-detailed routing. inr_alu at 4 lanes took 32 minutes and inr_track 65 minutes.
+detailed routing. inr_alu at 4 lanes took 32 minutes, on the tree before its narrowing flags were registered, and inr_track 65 minutes.
 inr_track was laid out before its decision stage was split into parts. A
 Yosys miter of the old and the new decision module over all their inputs
 found them equivalent, but the split unit has not been laid out (it
