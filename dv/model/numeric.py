@@ -64,6 +64,9 @@ OPERATOR_NAMES = {"sum": Operator.SUM, "min": Operator.MIN, "max": Operator.MAX}
 
 UNIT_ROUNDOFF = 2.0 ** -24
 
+# Smallest magnitude that rounds to an FP32 infinity
+FP32_OVERFLOW = 2.0 ** 128 - 2.0 ** 103
+
 
 def accumulation_type(dtype) -> DType:
     return DType.INT32 if dtype == DType.INT32 else DType.FP32
@@ -419,6 +422,10 @@ class Reduction:
             with np.errstate(invalid="ignore"):
                 self.low = reference - bound
                 self.high = reference + bound
+
+            # A sum that can round past the largest finite value can also be an infinity
+            self.high = np.where(self.high >= FP32_OVERFLOW, np.inf, self.high)
+            self.low = np.where(self.low <= -FP32_OVERFLOW, -np.inf, self.low)
             self.alu_must, self.alu_may = _fp32_sum_flags(rows.astype(np.float32), exact)
 
             # Lanes whose FP32 result is known, and with it its narrowing flags

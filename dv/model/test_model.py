@@ -238,6 +238,24 @@ def test_inexact_fp32_sum_within_bound():
     assert not check.matches(wrong.tobytes())
 
 
+def test_fp32_sum_past_the_range_may_be_infinite():
+    inputs = [np.array([1.5 * 2.0 ** 127, -1.5 * 2.0 ** 127, 2.0 ** 127, 1.0], np.float32),
+              np.array([1.5 * 2.0 ** 127, -1.5 * 2.0 ** 127, 2.0 ** 127 - 2.0 ** 103, 2.0 ** -30], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, inputs).partial()
+    infinities = np.array([np.inf, -np.inf, np.inf, 1.0], np.float32)
+    assert check.matches(infinities.tobytes())
+    largest = np.float32(LARGEST_FINITE[DType.FP32])
+    assert not check.matches(np.array([largest, -largest, np.inf, 1.0], np.float32).tobytes())
+    assert not check.matches(np.array([np.inf, np.inf, np.inf, 1.0], np.float32).tobytes())
+
+    # Three rows whose sum lies within one bound of the threshold may end on either side
+    rows = [np.array([2.0 ** 127], np.float32), np.array([2.0 ** 126], np.float32),
+            np.array([2.0 ** 126 - 2.0 ** 103], np.float32)]
+    check = Reduction(Operator.SUM, DType.FP32, rows).partial()
+    assert check.matches(np.array([np.inf], np.float32).tobytes())
+    assert check.matches(np.array([largest], np.float32).tobytes())
+
+
 def test_fp32_sum_special_values():
     inputs = [np.array([1.0, np.inf, np.inf, -0.0, 0.0], np.float32),
               np.array([np.nan, 1.0, -np.inf, -0.0, -0.0], np.float32)]
