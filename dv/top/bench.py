@@ -7,7 +7,8 @@ FILELISTS     = ["inr_top.f"]
 EXTRA_SOURCES = ["public.vlt", "../env/memory.vlt", "inr_handshake_check.sv", "inr_top_check.sv", "../formal/inr_fifo_check.sv", "../formal/inr_fault_queue_check.sv",
                  "../formal/inr_slot_check.sv"]
 TEST_MODULES  = ["test_top", "test_control", "test_reset", "test_perf", "test_formats", "test_faults",
-                 "test_ecc", "test_backpressure", "test_recovery", "test_cases", "test_replay", "test_flags"]
+                 "test_ecc", "test_backpressure", "test_recovery", "test_cases", "test_replay", "test_flags",
+                 "test_narrow_flags"]
 PARALLEL      = True
 
 # The tests reach the ports only, which public.vlt opens, and the RAM model
