@@ -169,9 +169,10 @@ async def root_operation(inr: Inr, gid: int, seq: int, ports, payloads, last: in
     return await inr.wait_multicast(gid, seq)
 
 
-async def replayed(inr: Inr, gid: int, seq: int, port: int, data, number: int = 0):
+async def replayed(inr: Inr, gid: int, seq: int, port: int, data, number: int = 0, count=None):
     """Send a duplicate and return the replay it gets, the number-th to that port."""
-    transfer = await inr.contribute(port=port, gid=gid, seq=seq, data=data)
+    count = len(data) if count is None else count
+    transfer = await inr.contribute(port=port, gid=gid, seq=seq, data=data, count=count)
     assert transfer.outcome.action == "replay", transfer.outcome
     return await nth_packet(inr, Opcode.RESULT, gid, seq, number, port=port)
 
@@ -588,4 +589,128 @@ async def test_flag_wide_types(dut):
             await inr.cycles(SETTLE)
             replay = await replayed(inr, gid, seq, ports[1], payloads[1])
             check_down(replay, stored, f"{dtype.name} seq {seq} result replay", flags=int(flags))
+    await inr.finish()
+
+
+# ------------------------------------------------------------------------------
+# Random operations
+# ------------------------------------------------------------------------------
+
+
+class RandomGroup:
+    """One group's operations with random counts, flag sources, tails, wire types and order."""
+
+    def __init__(self, inr: Inr, gid: int, dtype, ports: list, root: bool = True):
+        self.inr = inr
+        self.gid = gid
+        self.dtype = dtype
+        self.ports = ports
+        self.root = root
+        self.operations = 0
+
+    async def create(self):
+        await self.inr.group_create(gid=self.gid, children=mask_of(self.ports), parent_port=PARENT, root=self.root,
+                                    dtype=self.dtype.name.lower(), quota=8, rank=self.gid % 64)
+
+    def kinds(self) -> tuple:
+        # A third child leaves a rounded FP32 sum to the merge order
+        if self.dtype == DType.FP32 and len(self.ports) > 2:
+            return ("cancel",)
+        return tail_kinds(self.dtype)
+
+    def rows(self, rng, count: int, length: int):
+        """Payload rows in FP32 or INT32 and the flags that the marked lanes raise."""
+        if self.dtype == DType.INT32:
+            return [rng.integers(-2 ** 31, 2 ** 31, length, dtype=np.int64).astype(np.int32)
+                    for _ in self.ports], 0
+        # A third child cancels the second, so every sum stays a quarter within [-2, 2]
+        rows = [quarters(rng, length), quarters(rng, length)]
+        rows += [-rows[1] for _ in self.ports[2:]]
+        want = 0
+        lanes = rng.choice(count, size=min(count, int(rng.integers(0, 4))), replace=False)
+        for index in lanes:
+            kind = self.kinds()[int(rng.integers(0, len(self.kinds())))]
+            rows[0][index], rows[1][index] = tail_pair(self.dtype, kind)
+            for row in rows[2:]:
+                row[index] = 0.0
+            want |= tail_flags(self.dtype, kind)
+        for index in range(count, length):
+            kind = self.kinds()[int(rng.integers(0, len(self.kinds())))]
+            rows[0][index], rows[1][index] = tail_pair(self.dtype, kind)
+        return rows, want
+
+    def wire(self, rng, rows: list) -> list:
+        if self.dtype in (DType.FP32, DType.INT32):
+            return rows
+        return [row if position == 0 or rng.random() < 0.3 else typed(row, self.dtype)
+                for position, row in enumerate(rows)]
+
+    async def operation(self, seq: int):
+        inr, rng = self.inr, self.inr.np_rng
+        count = int(rng.integers(1, 129)) if rng.random() < 0.6 else int(rng.integers(129, 1025))
+        length = count + (int(rng.integers(1, 64)) if rng.random() < 0.3 else 0)
+        rows, want = self.rows(rng, count, length)
+        payloads = self.wire(rng, rows)
+        what = f"{self.dtype.name} group {self.gid} seq {seq} count {count} length {length}"
+        final = final_of(self.dtype, payloads, count)
+        planned(final, want, what)
+
+        # Children in random order, queued together or one after the other
+        order = [int(position) for position in rng.permutation(len(self.ports))]
+        together = rng.random() < 0.5
+        transfers = []
+        for position in order:
+            frame = inr.contribution_frame(self.ports[position], self.gid, seq, payloads[position], count=count)
+            transfers.append(inr.queue(slice_of(self.ports[position]), frame))
+            if not together:
+                await inr.wait_transfer(transfers[-1])
+        for transfer in transfers:
+            await inr.wait_transfer(transfer)
+        assert sorted(transfer.outcome.action for transfer in transfers).count("complete") == 1, \
+            [transfer.outcome for transfer in transfers]
+
+        if self.root:
+            multicast = await inr.wait_multicast(self.gid, seq)
+            check_down(multicast, final, what)
+            if rng.random() < 0.3:
+                await inr.cycles(SETTLE)
+                replay = await replayed(inr, self.gid, seq, self.ports[0], payloads[0], count=count)
+                check_down(replay, final, f"{what} replay")
+            return
+
+        partial = await nth_packet(inr, Opcode.CONTRIBUTION, self.gid, seq, 0)
+        assert partial.header.flags == 0, f"{what}: partial flags {partial.header.flags:#x}"
+        flags = int(rng.integers(0, 16))
+        values = np.frombuffer(partial.payload, np.float32).copy()
+        await inr.parent_result(self.gid, seq, values, flags=flags, dtype=DType.FP32)
+        multicast = await inr.wait_multicast(self.gid, seq)
+        stored = Reduction(Operator.SUM, self.dtype, [values]).final()
+        check_down(multicast, stored, f"{what} result multicast", flags=flags)
+
+    async def run(self, operations: int):
+        for seq in range(operations):
+            await self.operation(seq)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_flag_random(dut):
+    """Random operations in every type at once, with ingress gaps and egress backpressure."""
+    inr = await started(dut)
+    inr.set_gaps(0.7)
+    inr.set_backpressure(0.8)
+    rng = inr.np_rng
+    types = NARROW_TYPES + (DType.FP32, DType.INT32)
+    groups = []
+    for index, dtype in enumerate(types):
+        children = 2 + int(rng.integers(0, 2))
+        slices = [int(value) for value in rng.permutation(SLICES)[:children]]
+        ports = [16 * slice_index + int(rng.integers(0, 12)) for slice_index in slices]
+        groups.append(RandomGroup(inr, 720 + index, dtype, ports))
+    groups.append(RandomGroup(inr, 730, DType.E5M2, [13, 45], root=False))
+    groups.append(RandomGroup(inr, 731, DType.BF16, [29, 61], root=False))
+    for group in groups:
+        await group.create()
+    tasks = [cocotb.start_soon(group.run(24)) for group in groups]
+    for task in tasks:
+        await task
     await inr.finish()
