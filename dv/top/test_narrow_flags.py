@@ -9,6 +9,7 @@ from env import Inr, mask_of, packet_filter, slice_of
 from model import ELEMENT_BYTES, NUMPY_TYPE, Direction, DType, Flag, Opcode, Operator, Reduction, widen
 from model.numeric import BITS_TYPE, LARGEST_FINITE, narrow, narrow_lanes
 from test_ecc import MERGE_CYCLES
+from test_flags import Filler, release_after
 
 NARROW_TYPES = (DType.BF16, DType.FP16, DType.E4M3, DType.E5M2)
 LANES        = 32
@@ -422,6 +423,44 @@ async def test_flag_same_cycle_merge(dut):
             assert actions == ["accepted", "complete"], actions
             multicast = await inr.wait_multicast(gid, trial)
             check_down(multicast, final, what)
+    await inr.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_flag_same_cycle_late_bind(dut):
+    """Same-cycle merges whose multicast binds from the pending queue while the words become final."""
+    inr = await started(dut)
+    rng = inr.np_rng
+    filler = Filler(inr, 905)
+    await filler.create()
+    offsets = (0, 6, 12, 18, 24, 30, 36, 44)
+    for index, dtype in enumerate(NARROW_TYPES):
+        gid = 740 + index
+        ports = [16 * index + 6, 16 * ((index + 2) % SLICES) + 7]
+        await inr.group_create(gid=gid, children=mask_of(ports), root=True, dtype=dtype.name.lower(), quota=8)
+        for trial, offset in enumerate(offsets):
+            words = 8
+            word = int(rng.integers(0, words)) if trial % 2 else words - 1
+            kind = ("inexact", "range", "invalid")[trial % 3]
+            first, second = marked_rows(rng, dtype, words * LANES, [(word, int(rng.integers(0, LANES)), kind)])
+            payloads = [typed(first, dtype), typed(second, dtype)]
+            final = final_of(dtype, payloads, words * LANES)
+            what = f"{dtype.name} trial {trial} offset {offset} word {word} {kind}"
+            planned(final, kind_flags(dtype, kind), what)
+
+            # Every send context is held until offset cycles after the first beats
+            await filler.occupy()
+            transfers = [inr.queue(slice_of(port), inr.contribution_frame(port, gid, trial, values))
+                         for port, values in zip(ports, payloads)]
+            release_after(inr, transfers[0], offset)
+            for transfer in transfers:
+                await inr.wait_transfer(transfer)
+            assert transfers[0].start_cycle == transfers[1].start_cycle, f"{what}: first beats apart"
+            multicast = await inr.wait_multicast(gid, trial)
+            check_down(multicast, final, what)
+            inr.log.info("%s: multicast %d cycles after the first beats", what,
+                         multicast.start_cycle - transfers[0].start_cycle)
+            await inr.cycles(MERGE_CYCLES)
     await inr.finish()
 
 
