@@ -274,15 +274,21 @@ async def test_flag_ragged_tail(dut):
     """Counts that end inside a word or on its edge, with flag sources in every lane past the count."""
     inr = await started(dut)
     rng = inr.np_rng
-    ends = (1, 2, 7, 16, 17, 30, 31, 0)
-    for index, dtype in enumerate(NARROW_TYPES + (DType.FP32,)):
+    cases = [(dtype, Operator.SUM, (1, 2, 7, 16, 17, 30, 31, 0)) for dtype in NARROW_TYPES + (DType.FP32,)]
+    cases += [(dtype, operator, (1, 16, 31, 0)) for dtype, operator in
+              ((DType.E4M3, Operator.MIN), (DType.E4M3, Operator.MAX), (DType.BF16, Operator.MAX),
+               (DType.FP16, Operator.MIN), (DType.E5M2, Operator.MAX))]
+    for index, (dtype, operator, ends) in enumerate(cases):
         gid = 620 + index
         ports = spread_ports(index)
-        await inr.group_create(gid=gid, children=mask_of(ports), root=True, dtype=dtype.name.lower(), quota=8)
-        kinds = tail_kinds(dtype)
+        await inr.group_create(gid=gid, children=mask_of(ports), root=True, dtype=dtype.name.lower(),
+                               op=operator.name.lower(), quota=8)
+
+        # Min and max pass one value on, so only a NaN surely raises a flag
+        kinds = tail_kinds(dtype) if operator == Operator.SUM else ("invalid",)
         seq = 0
         for position, end in enumerate(ends):
-            for inside in (False, True):
+            for inside in (False, True) if operator == Operator.SUM else (False,):
                 words = 1 + (position + inside) % 4
                 count = (words - 1) * LANES + (end or LANES)
                 last_lane = count - 1 - (words - 1) * LANES
@@ -299,10 +305,10 @@ async def test_flag_ragged_tail(dut):
                     want = tail_flags(dtype, kind)
                 narrow_child = second if dtype == DType.FP32 else typed(second, dtype)
                 payloads = [first, narrow_child]
-                final = final_of(dtype, payloads, count)
-                what = f"{dtype.name} count {count} last lane {last_lane} inside {int(inside)}"
+                final = final_of(dtype, payloads, count, operator)
+                what = f"{dtype.name} {operator.name} count {count} last lane {last_lane} inside {int(inside)}"
                 planned(final, want, what)
-                everything = final_of(dtype, payloads, length)
+                everything = final_of(dtype, payloads, length, operator)
                 assert everything.flags & ~want, f"{what}: lanes past the count would raise no flag"
 
                 # Both payloads run past the count, so both count as overlength
