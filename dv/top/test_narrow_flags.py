@@ -19,6 +19,9 @@ PARENT       = 62
 # Cycles after a multicast's last beat before a duplicate can only be replayed
 SETTLE       = 64
 
+# A value of each narrow type too small to change 2^16 in FP32
+TINY = {DType.BF16: 2.0 ** -30, DType.FP16: 2.0 ** -24, DType.E4M3: 2.0 ** -9, DType.E5M2: 2.0 ** -16}
+
 # Fraction bits of each narrow type
 MANTISSA = {DType.BF16: 7, DType.FP16: 10, DType.E4M3: 3, DType.E5M2: 2}
 
@@ -518,6 +521,9 @@ async def test_flag_replay_resend(dut):
             words = 1 + 3 * seq
             marks = [(word, (3 * word + seq) % LANES, kinds[(word + seq) % len(kinds)]) for word in range(words)]
             first, second = marked_rows(rng, dtype, words * LANES, marks)
+
+            # An FP32 sum that rounds, so the partial's words carry an ALU flag in the slot
+            first[(seq + 16) % LANES], second[(seq + 16) % LANES] = 2.0 ** 16, TINY[dtype]
             payloads = [first, typed(second, dtype)]
             await inr.contribute(port=ports[0], gid=gid, seq=seq, data=payloads[0])
             await inr.contribute(port=ports[1], gid=gid, seq=seq, data=payloads[1])
