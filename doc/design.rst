@@ -1133,6 +1133,7 @@ Reduction at the root and below    top::test_root_reduction, top::test_nonroot_r
                                    alu::test_fp_sum_directed, alu::test_random_full_rate
 Narrow types and narrowing flags   top::test_narrow_types, top::test_narrow_edges,
                                    top::test_narrow_result_multicast, top::test_flags_*,
+                                   top::test_flag_*,
                                    ingress::test_narrow_types, alu::test_narrow_directed,
                                    alu::test_narrow_flags_directed, bank::test_narrow_flags_*,
                                    egress::test_narrow_saturation,
