@@ -1801,3 +1801,651 @@ async def test_narrow_flags_ecc(dut):
     env.finish()
     assert len(flagged) >= 20, f"only {len(flagged)} words with narrowing flags"
     dut._log.info(f"{len(flagged)} flagged words, {env.rsp_checks} read-backs checked")
+
+
+# ==============================================================================
+# Final-beat event after the write
+# ==============================================================================
+
+# Cycles from the handshake to the issue stage, and from issue to write
+MERGE_ISSUE = 3
+READ_ISSUE = 1
+ISSUE_TO_WRITE = WRITE_LATENCY - MERGE_ISSUE
+
+# A successor this close behind its predecessor is forwarded from the ALU
+FORWARD_SPACING = 5
+
+# Enough for a few ops to write and answer once the sources stop
+SHORT_DRAIN = 30
+
+
+class EventLog:
+    """Final-beat events, poison reports, read-back answers and a few bank
+    internals, each with its cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.finals = []
+        self.poisons = []
+        self.responses = []
+        self.bypass = []
+        self.forward_narrow = []
+        self.reset_cycles = []
+
+    async def run(self):
+        dut = self.env.dut
+        bank = dut.u_bank
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            if not value(dut.i_rst_n):
+                self.reset_cycles.append((cycle, value(dut.o_beat_ready), value(dut.o_rd_ready),
+                                          value(dut.o_final_valid)))
+                continue
+            if value(dut.o_final_valid):
+                self.finals.append((cycle, unpack(FINAL_EVT, value(dut.o_final))))
+            if value(dut.o_poison_valid):
+                evt = unpack(SLOT_EVT, value(dut.o_poison))
+                self.poisons.append((cycle, evt["slot"], evt["gen"]))
+            if value(dut.o_rsp_valid):
+                self.responses.append((cycle, unpack(RDRSP, value(dut.o_rsp))))
+            if value(bank.ram_bypass):
+                self.bypass.append(cycle)
+            if value(bank.forward_narrow_r) and value(bank.i_alu_narrow_flags):
+                self.forward_narrow.append(cycle)
+
+    def finals_of(self, slot, beat, gen=None):
+        return [(cycle, evt) for cycle, evt in self.finals if evt["slot"] == slot and
+                evt["beat"] == beat and (gen is None or evt["gen"] == gen)]
+
+    def response_at(self, cycle):
+        return next((rsp for seen, rsp in self.responses if seen == cycle), None)
+
+
+class ScheduledResetEnv(BankEnv):
+    """Bank environment that also asserts reset in given cycles."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.reset_schedule = {}
+
+    def drive(self):
+        if self.cycle in self.reset_schedule:
+            self.reset_left = self.reset_schedule.pop(self.cycle)
+        super().drive()
+
+
+async def start_logged(dut, env_class=BankEnv):
+    env = env_class(dut)
+    await env.start()
+    log = EventLog(env)
+    cocotb.start_soon(log.run())
+    env.on_accept = lambda item, cycle: item.__setitem__("accepted", cycle)
+    return env, log
+
+
+def word_source(first_slot):
+    for slot in range(first_slot, NUM_SLOTS):
+        for beat in words_of(slot):
+            yield slot, beat
+
+
+def one_lane(bits, lane):
+    lanes = [0] * LANES
+    lanes[lane] = bits
+    return lanes
+
+
+def benign_lanes(rng):
+    return [rng.choice(BENIGN) for _ in range(LANES)]
+
+
+def finite_raising(dtype):
+    return [bits for bits in raising_values(dtype) if bits & 0x7F80_0000 != INFINITY]
+
+
+def state_tuple(state):
+    return (state.data, state.final, state.poison, state.flags, state.stored)
+
+
+def response_tuple(rsp):
+    return (unpack_lanes(rsp["data"]), rsp["final"], rsp["poison"], rsp["flags"], rsp["stored"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_final_merge_forwarded_successor(dut):
+    """A merge or store behind the final merge of its word takes the word's narrowing flags."""
+    env, log = await start_logged(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = word_source(20)
+    cases = []
+
+    # The final merge issues as if alone, so that a successor is forwarded
+    # exactly when it is at most five cycles behind. A merge of another word,
+    # final in FP32 or INT32 and holding a value that raises in the first
+    # word's type, goes between the two.
+    for spacing in range(1, 14):
+        for dtype in NARROW_TYPES:
+            for successor in ("poisoned", "clean", "store"):
+                slot, beat = next(words)
+                other_slot, other_beat = next(words)
+                bits = rng.choice(raising_values(dtype))
+                lanes = one_lane(bits, rng.randrange(LANES))
+                other_type = rng.choice([DT_FP32, DT_INT32])
+                other = make_beat(other_slot, 0, other_beat, OP_SUM, int(other_type == DT_INT32),
+                                  lanes, 1, dtype=other_type)
+
+                if successor == "poisoned":
+                    data = truncated_lanes(benign_lanes(rng), rng.randrange(LANES))
+                    follower = make_beat(slot, 0, beat, OP_SUM, 0, data, 2, poison=1, dtype=dtype)
+                else:
+                    follower = make_beat(slot, 0, beat, OP_SUM, 0, benign_lanes(rng), 2,
+                                         store=int(successor == "store"), dtype=dtype)
+
+                env.send(make_beat(slot, 0, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+                env.send(make_beat(slot, 0, beat, OP_SUM, 0, lanes, 2, dtype=dtype,
+                                   gap=rng.choice([FORWARD_SPACING - 1, 12])))
+                if spacing == 1:
+                    env.send(follower)
+                    env.send(other)
+                else:
+                    env.send(other)
+                    follower["gap"] = spacing - 2
+                    env.send(follower)
+                cases.append((slot, beat, other_slot, other_beat, spacing, successor))
+        await env.drain(extra=SHORT_DRAIN)
+
+    for slot, beat, other_slot, other_beat, _, _ in cases:
+        env.read(slot, beat, tag=1)
+        env.read(other_slot, other_beat, tag=2)
+    await env.drain(extra=SHORT_DRAIN)
+    env.finish()
+
+    forwarded = 0
+    for slot, beat, other_slot, other_beat, spacing, successor in cases:
+        events = env.model.expected[(slot, beat)]
+        narrowed = events[0].narrowed
+        assert narrowed, f"model gives final word {(slot, beat)} no narrowing flags"
+        if successor == "poisoned":
+            assert len(events) == 2 and events[1].flags & narrowed == narrowed
+        elif successor == "store":
+            assert len(events) == 2 and events[1].flags == 0
+        else:
+            assert len(events) == 1
+            assert env.model.words[(slot, beat)].flags & narrowed == narrowed
+        assert env.model.expected[(other_slot, other_beat)][0].narrowed == 0
+        forwarded += int(spacing <= FORWARD_SPACING)
+    assert len(log.forward_narrow) == forwarded, \
+        f"flags forwarded in {len(log.forward_narrow)} cycles, expected {forwarded}"
+    dut._log.info(f"{len(cases)} words with a successor, {forwarded} forwarded with flags, "
+                  f"{env.event_checks} events and {env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_final_words_consecutive(dut):
+    """Words of different groups and types become final on consecutive cycles, among partials."""
+    env, log = await start_logged(dut)
+    rng = random.Random(random.getrandbits(32))
+    cases = narrow_cases()
+
+    # Values that raise in one type and not in another
+    splits = [(raising, bits, quiet) for raising in NARROW_TYPES
+              for bits, flags in cases[raising] if flags
+              for quiet in ALL_TYPES if quiet != raising and not narrow_lane_flags(quiet, bits)]
+    assert len({(raising, quiet) for raising, _, quiet in splits}) >= 12
+
+    finals = []
+    partials = []
+    free_slots = iter(range(20, NUM_SLOTS))
+    for round_index in range(16):
+        slots = [next(free_slots) for _ in range(4)]
+        raising, bits, quiet = rng.choice(splits)
+        partial_type = rng.choice(NARROW_TYPES)
+        benign_type = rng.choice(ALL_TYPES)
+        lane = rng.randrange(LANES)
+        partial = [rng.choice(finite_raising(partial_type)) for _ in range(LANES)]
+        cancel = [value ^ 0x8000_0000 for value in partial]
+
+        first = (slots[0], rng.choice(words_of(slots[0])), raising, one_lane(bits, lane))
+        second = (slots[1], rng.choice(words_of(slots[1])), quiet, one_lane(bits, lane))
+        third = (slots[3], rng.choice(words_of(slots[3])), benign_type,
+                 [rng.choice(BENIGN) for _ in range(LANES)])
+        partial_word = (slots[2], rng.choice(words_of(slots[2])))
+
+        # Final, final, partial, final, then the partial's cancelling merge,
+        # which is forwarded. Rounds are spaced so that it never takes the
+        # issue slot of the next round's beats.
+        gap = rng.choice([6, 8, 12])
+        for index, (slot, beat, dtype, lanes) in enumerate([first, second, third]):
+            item = make_beat(slot, 0, beat, OP_SUM, int(dtype == DT_INT32), lanes, 1, dtype=dtype,
+                             gap=gap if index == 0 else 0)
+            env.send(item)
+            finals.append((item, narrow_lane_flags(dtype, bits) != 0 if index < 2 else False))
+            if index == 1:
+                env.send(make_beat(partial_word[0], 0, partial_word[1], OP_SUM, 0, partial, 2,
+                                   dtype=partial_type))
+        env.send(make_beat(partial_word[0], 0, partial_word[1], OP_SUM, 0, cancel, 2,
+                           dtype=partial_type))
+        partials.append(partial_word)
+    await env.drain(extra=SHORT_DRAIN)
+
+    for item, _ in finals:
+        env.read(item["slot"], item["beat"], tag=3)
+    for slot, beat in partials:
+        env.read(slot, beat, tag=4)
+    await env.drain(extra=SHORT_DRAIN)
+    env.finish()
+
+    assert env.ready_low_cycles == 0, f"port not ready in {env.ready_low_cycles} cycles"
+    for item, raises in finals:
+        key = (item["slot"], item["beat"])
+        events = env.model.expected[key]
+        assert len(events) == 1 and bool(events[0].narrowed) == raises, \
+            f"model gives word {key} narrowing flags {events[0].narrowed:#x}"
+        seen = [cycle for cycle, _ in log.finals_of(*key)]
+        assert seen == [item["accepted"] + EVENT_LATENCY], \
+            f"word {key} taken in cycle {item['accepted']}, events in cycles {seen}"
+    for key in partials:
+        events = env.model.expected[key]
+        assert len(events) == 1 and events[0].narrowed == 0 and events[0].flags == 0
+    dut._log.info(f"{len(finals)} final words, {len(partials)} partial words, "
+                  f"{env.event_checks} events and {env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_back_near_final_write(dut):
+    """Read-backs and other writes next to a final write leave the event and the answers whole."""
+    env, log = await start_logged(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = word_source(120)
+
+    # Read-back of the word issued one cycle before its final write, in it,
+    # and in the two cycles after it
+    timed = []
+    for offset in (-1, 0, 1, 2):
+        for dtype in NARROW_TYPES:
+            slot, beat = next(words)
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+            await env.drain(extra=SHORT_DRAIN)
+            before = env.model.words[(slot, beat)].copy()
+            item = make_beat(slot, 0, beat, OP_SUM, 0,
+                             one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                             dtype=dtype)
+            env.send(item)
+            env.read(slot, beat, tag=offset & 7, gap=WRITE_LATENCY - READ_ISSUE + offset)
+            await env.drain(extra=SHORT_DRAIN)
+            after = env.model.words[(slot, beat)].copy()
+            timed.append((slot, beat, offset, item["accepted"], env.rd_cycles[-1], before, after))
+
+    # Another word written in the cycle before or after the final write: a
+    # read-back's scrub, a store and a truncated, poisoned final merge
+    neighbours = []
+    for kind in ("scrub", "store", "poisoned"):
+        for side in (-1, 1):
+            for dtype in NARROW_TYPES:
+                slot, beat = next(words)
+                other_slot, other_beat = next(words)
+                for word_slot, word_beat in ((slot, beat), (other_slot, other_beat)):
+                    env.send(make_beat(word_slot, 0, word_beat, OP_SUM, 0, [0] * LANES, 2,
+                                       dtype=dtype))
+                await env.drain(extra=SHORT_DRAIN)
+                lanes = one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES))
+                final = make_beat(slot, 0, beat, OP_SUM, 0, lanes, 2, dtype=dtype)
+                if kind == "scrub":
+                    env.flip(other_slot, other_beat,
+                             data_bit(rng.randrange(LANES), rng.randrange(32)))
+                    env.model.inject(other_slot, other_beat, "single")
+                    env.send(final)
+                    env.read(other_slot, other_beat, tag=5,
+                             gap=WRITE_LATENCY + side - READ_ISSUE - ISSUE_TO_WRITE)
+                else:
+                    data = benign_lanes(rng)
+                    if kind == "poisoned":
+                        data = truncated_lanes(data, rng.randrange(LANES))
+                    other = make_beat(other_slot, 0, other_beat, OP_SUM, 0, data, 2,
+                                      store=int(kind == "store"), poison=int(kind == "poisoned"),
+                                      dtype=dtype)
+                    for item in ([other, final] if side < 0 else [final, other]):
+                        env.send(item)
+                await env.drain(extra=SHORT_DRAIN)
+                neighbours.append((kind, side, final, (other_slot, other_beat)))
+
+    # A final merge issued in the cycle that a read-back scrubs its word
+    scrubbed = []
+    for dtype in NARROW_TYPES:
+        slot, beat = next(words)
+        env.send(make_beat(slot, 0, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+        await env.drain(extra=SHORT_DRAIN)
+        env.flip(slot, beat, data_bit(rng.randrange(LANES), rng.randrange(32)))
+        env.model.inject(slot, beat, "single")
+        env.read(slot, beat, tag=6)
+        final = make_beat(slot, 0, beat, OP_SUM, 0,
+                          one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                          dtype=dtype, gap=READ_ISSUE + ISSUE_TO_WRITE - MERGE_ISSUE)
+        env.send(final)
+        await env.drain(extra=SHORT_DRAIN)
+        scrubbed.append((final, env.rd_cycles[-1]))
+
+    for slot, beat, _, _, _, _, _ in timed:
+        env.read(slot, beat, tag=7)
+    for _, _, final, other in neighbours:
+        env.read(final["slot"], final["beat"], tag=7)
+        env.read(*other, tag=7)
+    await env.drain(extra=SHORT_DRAIN)
+    env.finish()
+
+    for slot, beat, offset, accepted, taken, before, after in timed:
+        assert taken - accepted == WRITE_LATENCY - READ_ISSUE + offset
+        rsp = log.response_at(taken + RSP_LATENCY)
+        assert rsp is not None, f"word {(slot, beat)}: no answer"
+        want = before if offset < 0 else after
+        assert response_tuple(rsp) == state_tuple(want), \
+            f"word {(slot, beat)}, read issued {offset:+d} from the write: answer " \
+            f"{response_tuple(rsp)[1:]}, expected {state_tuple(want)[1:]}"
+        assert after.flags != before.flags
+        events = [cycle for cycle, _ in log.finals_of(slot, beat)]
+        assert events == [accepted + EVENT_LATENCY], f"word {(slot, beat)}: events {events}"
+        if offset == 0:
+            assert taken + READ_ISSUE in log.bypass, f"word {(slot, beat)}: no bypass"
+
+    for kind, side, final, other in neighbours:
+        key = (final["slot"], final["beat"])
+        events = [cycle for cycle, _ in log.finals_of(*key)]
+        assert events == [final["accepted"] + EVENT_LATENCY], \
+            f"{kind} {side:+d}: word {key} events {events}"
+        other_events = [cycle for cycle, _ in log.finals_of(*other)]
+        if kind == "scrub":
+            assert not other_events
+        else:
+            assert other_events == [events[0] + side], \
+                f"{kind} {side:+d}: events {events} and {other_events}"
+    for final, taken in scrubbed:
+        assert final["accepted"] + MERGE_ISSUE == taken + READ_ISSUE + ISSUE_TO_WRITE
+        assert final["accepted"] + MERGE_ISSUE in log.bypass, "final merge met no scrub write"
+    scrubs = sum(kind == "scrub" for kind, _, _, _ in neighbours) + len(scrubbed)
+    assert env.counts["corrected"] == scrubs, f"{env.counts['corrected']} corrected, {scrubs} scrubs"
+    dut._log.info(f"{len(timed)} timed read-backs, {len(neighbours)} neighbouring writes, "
+                  f"{len(scrubbed)} merges into a scrub, {env.event_checks} events and "
+                  f"{env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_free_near_final_write(dut):
+    """A free before a final write drops it, its event and its successor, and counts each once."""
+    env, log = await start_logged(dut)
+    rng = random.Random(random.getrandbits(32))
+    slots = iter(range(150, NUM_SLOTS))
+    cases = []
+
+    for offset in (-2, -1, 0, 1, 2):
+        for spacing in (FORWARD_SPACING, FORWARD_SPACING + 3):
+            slot = next(slots)
+            beat = rng.choice(words_of(slot))
+            dtype = rng.choice(NARROW_TYPES)
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+            await env.drain(extra=SHORT_DRAIN)
+            stale_before = env.counts["stale"]
+
+            final = make_beat(slot, 0, beat, OP_SUM, 0,
+                              one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                              dtype=dtype)
+            successor = make_beat(slot, 0, beat, OP_SUM, 0,
+                                  truncated_lanes(benign_lanes(rng), rng.randrange(LANES)), 2,
+                                  poison=1, dtype=dtype, gap=spacing - 1)
+            env.send(final)
+            env.send(successor)
+            await env.wait_accept()
+            write = final["accepted"] + WRITE_LATENCY
+            env.free_schedule[write + offset] = (slot, 1)
+            await env.drain(extra=SHORT_DRAIN)
+            stale = env.counts["stale"] - stale_before
+
+            # The new generation starts from a clear word
+            fresh = make_beat(slot, 1, beat, OP_SUM, 0, benign_lanes(rng), 1, dtype=dtype)
+            env.send(fresh)
+            await env.drain(extra=SHORT_DRAIN)
+            env.read(slot, beat, tag=2)
+            await env.drain(extra=SHORT_DRAIN)
+            cases.append((slot, beat, offset, spacing, write, stale,
+                          [cycle for cycle, _ in log.finals_of(slot, beat, 0)],
+                          [cycle for cycle, _ in log.finals_of(slot, beat, 1)],
+                          fresh["accepted"]))
+    env.finish(stale_from_optional=True)
+
+    # The successor always writes after the free
+    for slot, beat, offset, spacing, write, stale, old_events, new_events, fresh in cases:
+        dropped = offset < 0
+        want_events = [] if dropped else [write + 1]
+        want_stale = int(dropped) + 1
+        assert old_events == want_events and stale == want_stale, \
+            f"free {offset:+d} from the write, successor {spacing} behind: events " \
+            f"{old_events} (expected {want_events}), {stale} stale (expected {want_stale})"
+        assert new_events == [fresh + EVENT_LATENCY], f"new generation events {new_events}"
+        assert env.model.expected[(slot, beat)][-1].narrowed == 0
+    dut._log.info(f"{len(cases)} frees around a final write, {env.counts['stale']} stale, "
+                  f"{env.event_checks} events checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_poison_report_before_final_event(dut):
+    """An uncorrectable error found by a final merge is reported a cycle before its event."""
+    env, log = await start_logged(dut)
+    rng = random.Random(random.getrandbits(32))
+    slots = [330, 331, 332, 333]
+    for slot in slots:
+        await env.free(slot, rng.randrange(1, 16))
+    await env.wait_cycles(2)
+
+    kinds = ["double", "meta_double", "clean", "single"]
+    words = [(slot, beat) for slot in slots for beat in words_of(slot)]
+    types = {word: rng.choice(NARROW_TYPES) for word in words}
+    for slot, beat in words:
+        env.send(make_beat(slot, env.model.gen[slot], beat, OP_SUM, 0, [0] * LANES, 2,
+                           dtype=types[(slot, beat)]))
+    await env.drain(extra=SHORT_DRAIN)
+
+    # Errors in runs, so that reports and events of neighbouring words overlap
+    plan = {}
+    for index, (slot, beat) in enumerate(words):
+        kind = kinds[(index // 2) % len(kinds)]
+        plan[(slot, beat)] = kind
+        if kind == "double":
+            pair = rng.randrange(16)
+            env.flip(slot, beat, pair * PAIR_BITS + 3, pair * PAIR_BITS + 40)
+            env.model.inject(slot, beat, "double")
+        elif kind == "meta_double":
+            env.flip(slot, beat, meta_bit("count", 0), meta_bit("flags", 2))
+            env.model.inject(slot, beat, "meta_double")
+        elif kind == "single":
+            env.flip(slot, beat, data_bit(rng.randrange(LANES), rng.randrange(32)))
+            env.model.inject(slot, beat, "single")
+
+    for slot, beat in words:
+        dtype = types[(slot, beat)]
+        env.send(make_beat(slot, env.model.gen[slot], beat, OP_SUM, 0,
+                           one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                           dtype=dtype))
+    await env.drain(extra=SHORT_DRAIN)
+
+    # Words lost to a metadata error raise a poisoned event with every merge,
+    # and report nothing more
+    reports = len(log.poisons)
+    for slot, beat in words:
+        if plan[(slot, beat)] == "meta_double":
+            env.send(make_beat(slot, env.model.gen[slot], beat, OP_SUM, 0, benign_lanes(rng), 2,
+                               dtype=types[(slot, beat)]))
+    await env.drain(extra=SHORT_DRAIN)
+    assert len(log.poisons) == reports
+
+    # A free in the write cycle or the one after leaves both with the old
+    # generation
+    freed_words = []
+    for offset, slot in ((0, 334), (1, 335)):
+        gen = env.model.gen[slot]
+        beat = words_of(slot)[0]
+        dtype = rng.choice(NARROW_TYPES)
+        env.send(make_beat(slot, gen, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+        await env.drain(extra=SHORT_DRAIN)
+        env.flip(slot, beat, 5 * PAIR_BITS + 1, 5 * PAIR_BITS + 2)
+        env.model.inject(slot, beat, "double")
+        final = make_beat(slot, gen, beat, OP_SUM, 0,
+                          one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                          dtype=dtype)
+        env.send(final)
+        await env.wait_accept()
+        write = final["accepted"] + WRITE_LATENCY
+        env.free_schedule[write + offset] = (slot, (gen + 1) & 0xF)
+        await env.drain(extra=SHORT_DRAIN)
+        plan[(slot, beat)] = "double"
+        freed_words.append((slot, gen, write))
+    env.finish()
+
+    for slot, gen, write in freed_words:
+        assert (write, slot, gen) in log.poisons, f"no poison report of slot {slot} gen {gen}"
+    reports = len(log.poisons)
+    doubles = sum(kind in ("double", "meta_double") for kind in plan.values())
+    assert reports == doubles, f"{reports} poison reports for {doubles} uncorrectable errors"
+    events = {cycle: evt for cycle, evt in log.finals}
+    for cycle, slot, gen in log.poisons:
+        evt = events.get(cycle + 1)
+        assert evt is not None, f"poison report of slot {slot} in cycle {cycle}, no event after it"
+        assert (evt["slot"], evt["gen"], evt["poison"]) == (slot, gen, 1), \
+            f"poison report of slot {slot} gen {gen} in cycle {cycle}, then event {evt['slot']} " \
+            f"gen {evt['gen']} poison {evt['poison']}"
+        assert plan[(evt["slot"], evt["beat"])] in ("double", "meta_double")
+    overlaps = sum(cycle in events for cycle, _, _ in log.poisons)
+    assert overlaps >= 2, f"a poison report met another word's event in {overlaps} cycles"
+    dut._log.info(f"{reports} poison reports, {overlaps} beside another event, "
+                  f"{env.event_checks} events checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_store_and_corrected_final(dut):
+    """Stores behind a flagged final merge write flags 0, and corrected final merges keep theirs."""
+    env, log = await start_logged(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = word_source(360)
+
+    # A RESULT right behind the final merge, poisoned or not, and into a fresh word
+    stores = []
+    for spacing in (1, 3, 5, 8, 13):
+        for poison in (0, 1):
+            slot, beat = next(words)
+            dtype = rng.choice(NARROW_TYPES)
+            data = benign_lanes(rng)
+            if poison:
+                data = truncated_lanes(data, rng.randrange(LANES))
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0,
+                               one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)),
+                               2, dtype=dtype, gap=rng.choice([0, 4])))
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0, data, 2, store=1, poison=poison,
+                               dtype=dtype, gap=spacing - 1))
+            stores.append((slot, beat))
+    for poison in (0, 1):
+        slot, beat = next(words)
+        env.send(make_beat(slot, 0, beat, OP_SUM, 0, benign_lanes(rng), 2, store=1, poison=poison,
+                           dtype=rng.choice(NARROW_TYPES)))
+        stores.append((slot, beat))
+    await env.drain(extra=SHORT_DRAIN)
+
+    # One corrected error per word, found by the merge that makes it final
+    corrected = []
+    for kind in ("data", "check", "flags", "count", "final"):
+        for dtype in NARROW_TYPES:
+            slot, beat = next(words)
+            env.send(make_beat(slot, 0, beat, OP_SUM, 0,
+                               one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)),
+                               2, dtype=dtype))
+            corrected.append((slot, beat, dtype, kind))
+    await env.drain(extra=SHORT_DRAIN)
+    for slot, beat, dtype, kind in corrected:
+        if kind == "data":
+            bits = [data_bit(rng.randrange(LANES), rng.randrange(32))]
+        elif kind == "check":
+            bits = [check_bit(rng.randrange(16), rng.randrange(8))]
+        else:
+            bits = [meta_bit(kind, 0)]
+        env.flip(slot, beat, *bits)
+        env.model.inject(slot, beat, "single" if kind in ("data", "check") else "meta_single")
+    for slot, beat, dtype, _ in corrected:
+        env.send(make_beat(slot, 0, beat, OP_SUM, 0,
+                           one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                           dtype=dtype))
+    await env.drain(extra=SHORT_DRAIN)
+
+    for slot, beat in stores + [(slot, beat) for slot, beat, _, _ in corrected]:
+        env.read(slot, beat, tag=1)
+    await env.drain(extra=SHORT_DRAIN)
+    env.finish()
+
+    for key in stores:
+        events = env.model.expected[key]
+        assert events[-1].flags == 0 and env.model.words[key].stored == 1
+        assert len(log.finals_of(*key)) == len(events)
+    raised = 0
+    for slot, beat, _, _ in corrected:
+        events = env.model.expected[(slot, beat)]
+        assert len(events) == 1 and len(log.finals_of(slot, beat)) == 1
+        raised += int(events[0].narrowed != 0)
+    assert raised >= len(corrected) // 2, f"only {raised} corrected words with narrowing flags"
+    assert env.counts["corrected"] == len(corrected), env.counts
+    dut._log.info(f"{len(stores)} stores, {len(corrected)} corrected final merges, "
+                  f"{env.event_checks} events and {env.rsp_checks} read-backs checked")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_near_final_event(dut):
+    """Reset in the write cycle or in the event cycle leaves no event after it."""
+    env, log = await start_logged(dut, ScheduledResetEnv)
+    rng = random.Random(random.getrandbits(32))
+    slot = 470
+    cases = []
+
+    # Reset for one cycle, from the cycle before the write to the cycle
+    # after the event. A second word is one cycle behind the first.
+    for index, offset in enumerate((-1, 0, 1, 2)):
+        beats = words_of(slot + index)
+        dtype = rng.choice(NARROW_TYPES)
+        for beat in beats[:2]:
+            env.send(make_beat(slot + index, 0, beat, OP_SUM, 0, [0] * LANES, 2, dtype=dtype))
+        await env.drain(extra=SHORT_DRAIN)
+        items = [make_beat(slot + index, 0, beat, OP_SUM, 0,
+                           one_lane(rng.choice(raising_values(dtype)), rng.randrange(LANES)), 2,
+                           dtype=dtype) for beat in beats[:2]]
+        for item in items:
+            env.send(item)
+        await env.wait_accept()
+        write = items[0]["accepted"] + WRITE_LATENCY
+        env.reset_schedule[write + offset] = 1
+        while env.released is None or env.released <= write + offset:
+            await env.wait_cycles(1)
+        await env.wait_cycles(SHORT_DRAIN)
+        cases.append((slot + index, beats[:2], write, offset, env.released))
+
+        # Both words start again from clear
+        env.send(make_beat(slot + index, 0, beats[0], OP_SUM, 0, benign_lanes(rng), 1,
+                           dtype=dtype))
+        await env.drain(extra=SHORT_DRAIN)
+        env.read(slot + index, beats[1], tag=3)
+        await env.drain(extra=SHORT_DRAIN)
+    env.finish()
+
+    reset_cycles = [cycle for cycle, _, _, _ in log.reset_cycles]
+    ready_in_reset = [cycle for cycle, beat_ready, rd_ready, _ in log.reset_cycles
+                      if beat_ready or rd_ready]
+    assert not ready_in_reset, f"a port was ready in reset cycles {ready_in_reset}"
+    for case_slot, beats, write, offset, released in cases:
+        start = write + offset
+        assert start in reset_cycles and released == start + 1
+        for index, beat in enumerate(beats):
+            seen = [cycle for cycle, _ in log.finals_of(case_slot, beat)
+                    if cycle <= released + SHORT_DRAIN]
+            before = [write + index + 1] if write + index + 1 < start else []
+            assert seen == before, \
+                f"reset {offset:+d} from the write: events of word {beat} in cycles {seen}, " \
+                f"expected {before}"
+    in_reset = [cycle for cycle, _, _, final_valid in log.reset_cycles if final_valid]
+    dut._log.info(f"{len(cases)} resets near a final write, final-beat valid in reset cycles "
+                  f"{in_reset}, {env.event_checks} events checked")
