@@ -1138,6 +1138,13 @@ Narrow types and narrowing flags   top::test_narrow_types, top::test_narrow_edge
                                    alu::test_narrow_flags_directed, bank::test_narrow_flags_*,
                                    egress::test_narrow_saturation,
                                    egress::test_control_behind_narrow_tail
+Final-beat event near its write    bank::test_final_merge_forwarded_successor,
+                                   bank::test_final_words_consecutive,
+                                   bank::test_read_back_near_final_write,
+                                   bank::test_free_near_final_write,
+                                   bank::test_poison_report_before_final_event,
+                                   bank::test_store_and_corrected_final,
+                                   bank::test_reset_near_final_event
 Header and length checks           top::test_header_errors, top::test_length_errors_multibeat,
                                    ingress::test_header_errors, ingress::test_crc_every_bit,
                                    pipe::test_header_checks
