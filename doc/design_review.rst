@@ -360,8 +360,9 @@ bench and test, or the run, that covers the finding, in the form
        metadata in the write stage, and the final-beat event leaves one cycle
        after the write.
      - ``alu::test_narrow_flags_directed``, ``bank::test_narrow_flags_adjacent``,
-       ``bank::test_narrow_flags_forwarding``, ``top::test_latency``,
-       ``make synth UNIT=inr_alu``
+       ``bank::test_final_merge_forwarded_successor``,
+       ``bank::test_poison_report_before_final_event``, ``top::test_flag_each_lane``,
+       ``top::test_latency``, ``make synth UNIT=inr_alu``
    * - 38
      - The decision stage is one always_comb of about 560 lines over every
        opcode and entry state, in a file of about 665 lines of logic, so a
