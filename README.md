@@ -108,10 +108,10 @@ always ready, averaged over 20,000 cycles.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,182 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,176 | `make test TESTCASE=test_throughput` |
-| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,589 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,770 | `make test TESTCASE=test_throughput_nonroot` |
+| FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,178 | `make test TESTCASE=test_throughput` |
+| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,173 | `make test TESTCASE=test_throughput` |
+| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test TESTCASE=test_throughput` |
+| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,790 | `make test TESTCASE=test_throughput_nonroot` |
 | Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 35 | `make test TESTCASE=test_latency` |
 | Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
 | Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar` |
