@@ -132,7 +132,7 @@ table.
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
-| Layout | `make pnr UNIT=...` | Nine units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_retx, inr_slot, inr_bank at 64 slots, inr_xbar, inr_ingress_align, inr_ingress_release, inr_egress_window and inr_egress_pack are not routed on this tree (see known issues) |
+| Layout | `make pnr UNIT=...` | Ten units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_slot, inr_bank at 64 slots, inr_xbar, inr_ingress_align, inr_ingress_release, inr_egress_window and inr_egress_pack are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | Not run on an inr_top netlist (see known issues). It passed the csr and fault unit tests on those units' netlists, and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Not run on an inr_top netlist (see known issues). It passes on the inr_csr netlist of this tree's RTL, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (143 s) and the pipeline model in 2,755,075 states (62 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
@@ -263,6 +263,7 @@ synthesis estimate).
 | inr_egress_done_queue | full | 4,738 | 685.3 | 40.1% | 0 | 0 | +487.0 ps | +99.7 ps | +898.1 ps | +49.6 ps | pass |
 | inr_ingress_parse | full | 18,419 | 2,855.1 | 43.5% | 0 | 0 | +459.1 ps | +99.8 ps | +845.4 ps | +49.0 ps | pass |
 | inr_egress_pending | full | 3,559 | 4,551.2 | 25.8% | 0 | 0 | +676.8 ps | +54.1 ps | +940.6 ps | +3.0 ps | pass |
+| inr_retx | full | 28,624 | 9,268.8 | 25.6% | 0 | 0 | +407.4 ps | +74.0 ps | +809.0 ps | +20.7 ps | pass |
 
 inr_csr was laid out before its AXI4-Lite responses gained a reset and before
 BVALID and RVALID were gated with it. inr_ctx is laid out at 25% utilization
@@ -276,8 +277,11 @@ synthesizes to 25,372 cells, 919 more than before).
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
-another layout. inr_egress_pending took 54 minutes on five threads beside
-simulation builds, with a peak of 7.6 GB in detailed routing.
+another layout. inr_egress_pending took 54 minutes and inr_retx 96 minutes,
+on five threads beside simulation builds, with peaks of 7.6 GB and 16.4 GB in
+detailed routing. inr_retx is laid out at 25% utilization with the context
+table's halos and layers, because at 40% its first routing iterations left
+thousands of violations around its macros.
 
 ## Known issues
 
@@ -287,7 +291,7 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track, inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse and inr_egress_pending (see the layout table). inr_retx passed global routing, but its detailed routing (about 11 GB) was stopped twice, once by the end of a session and once by the memory limit while the full-design synthesis ran beside it. inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track, inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Netlist simulation | `make netlist-test` and `make xstart UNIT=inr_top` have not run on an inr_top netlist. Icarus needs about 10 kB per cell to compile a netlist, so they are to take the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` (64 slots, four-beat egress windows), whose sizes pass `top::test_root_reduction` and `top::test_latency` in RTL simulation (with the top bench's PARAMETERS set to them). That netlist has not been built yet, because each layout, synthesis and netlist simulation must run alone on the machine and the layouts took its time |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
