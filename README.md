@@ -291,7 +291,7 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track, inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes, before its narrowing flags were registered), inr_track (before its decision stage was split), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Netlist simulation | `make netlist-test` and `make xstart UNIT=inr_top` have not run on an inr_top netlist. Icarus needs about 10 kB per cell to compile a netlist, so they are to take the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` (64 slots, four-beat egress windows), whose sizes pass `top::test_root_reduction` and `top::test_latency` in RTL simulation (with the top bench's PARAMETERS set to them). That netlist has not been built yet, because each layout, synthesis and netlist simulation must run alone on the machine and the layouts took its time |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
