@@ -257,7 +257,7 @@ synthesis estimate).
 | inr_fault | full | 23,330 | 3,323.5 | 40.8% | 0 | 0 | +221.0 ps | +95.5 ps | +476.8 ps | +47.7 ps | pass |
 | inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps | pass |
 | inr_ctx | full | 12,498 | 10,500.7 | 26.1% | 0 | 0 | +129.0 ps | +49.9 ps | +420.3 ps | +18.9 ps | pass |
-| inr_alu | NUM_LANES 4 | 13,348 | 1,923.7 | 41.7% | 0 | 0 | +71.9 ps | +60.7 ps | +704.7 ps | +28.9 ps | pass |
+| inr_alu | NUM_LANES 4 | 13,831 | 1,968.8 | 41.7% | 0 | 0 | +242.8 ps | +60.9 ps | +782.1 ps | +29.3 ps | pass |
 | inr_track | full | 22,913 | 5,392.2 | 41.1% | 0 | 0 | +56.8 ps | +38.7 ps | +640.6 ps | +6.1 ps | pass |
 | inr_egress_ctx | full | 2,286 | 269.2 | 46.5% | 0 | 0 | +569.7 ps | +101.6 ps | +928.8 ps | +49.8 ps | pass |
 | inr_egress_done_queue | full | 4,738 | 685.3 | 40.1% | 0 | 0 | +487.0 ps | +99.7 ps | +898.1 ps | +49.6 ps | pass |
@@ -269,7 +269,7 @@ inr_csr was laid out before its AXI4-Lite responses gained a reset and before
 BVALID and RVALID were gated with it. inr_ctx is laid out at 25% utilization
 with wider macro halos and routing up to M9, as the bank is, and took 2 hours
 11 minutes on four threads of a shared machine, with a peak of 15.5 GB in
-detailed routing. inr_alu at 4 lanes took 32 minutes, on the tree before its narrowing flags were registered, and inr_track 65 minutes.
+detailed routing. inr_alu at 4 lanes took 21 minutes on eight threads of an otherwise idle machine, and inr_track 65 minutes. Before its narrowing flags were registered, inr_alu closed at +71.9 ps WC setup.
 inr_track was laid out before its decision stage was split into parts. A
 Yosys miter of the old and the new decision module over all their inputs
 found them equivalent, but the split unit has not been laid out (it
@@ -291,7 +291,7 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes, before its narrowing flags were registered), inr_track (before its decision stage was split), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track (before its decision stage was split), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Netlist simulation | `make netlist-test` and `make xstart UNIT=inr_top` have not run on an inr_top netlist. Icarus needs about 10 kB per cell to compile a netlist, so they are to take the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` (64 slots, four-beat egress windows), whose sizes pass `top::test_root_reduction` and `top::test_latency` in RTL simulation (with the top bench's PARAMETERS set to them). That netlist has not been built yet, because each layout, synthesis and netlist simulation must run alone on the machine and the layouts took its time |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
