@@ -301,7 +301,7 @@ table and reports a listed test that fails as a known issue.
 | Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications |
 | Words after a memory error | The flags and data of a word after an uncorrectable memory error are not specified, because the operation ends with the discard flag, and no bench checks them |
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
-| Flag faults unseen at the ports | Of nine faults planted in a scratch copy against the top-level flag tests (`top::test_flag_*`), four were caught. Dropping the flags on the bank's forward path, ignoring the lane mask of the narrowing flags, ORing read-back flags into every send context and zeroing the flags at a context bind passed every top-level flag test. The first of them fails `bank::test_final_merge_forwarded_successor`. Excess bytes never reach the ALU as values that would raise a flag, and the ports do not show when a merge is forwarded or a send is bound |
+| Flag faults unseen at the ports | Eight kinds of fault were planted in a scratch copy against the top-level flag tests (`top::test_flag_*`), and four were caught. Dropping the flags on the bank's forward path, ignoring the lane mask of the narrowing flags, ORing read-back flags into every send context and zeroing the flags at a context bind passed every top-level flag test. The first of them fails `bank::test_final_merge_forwarded_successor`. Excess bytes never reach the ALU as values that would raise a flag, and the ports do not show when a merge is forwarded or a send is bound |
 | Order-dependent flags | For three or more contributions the reference model leaves free the exception flags that depend on the merge order, so those are not checked |
 | Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within about three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it |
 | Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (seeds 1 to 12, 2024 and 1797813793 complete 2,000 of 2,000) |
