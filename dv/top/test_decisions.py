@@ -510,26 +510,12 @@ class Table:
             trial.fault_mark = len(inr.model.faults)
         counters_before = inr.model.counters.copy()
 
-        transfers = [(offset, inr.queue(ingress, frame, hold=True)) for offset, ingress, frame, _ in plan]
-        for (_, transfer), (_, _, _, trial) in zip(transfers, plan):
+        names = ", ".join(trial.cell.name for trial in trials)
+        transfers = await inr.send_apart([(offset, ingress, frame) for offset, ingress, frame, _ in plan], names)
+        for transfer, (_, _, _, trial) in zip(transfers, plan):
             if trial is not None:
                 trial.transfer = transfer
-        start = inr.cycle + 4
-
-        def release(cycle):
-            for offset, transfer in transfers:
-                if cycle == start + offset - 1:
-                    transfer.hold_first = False
-        inr.cycle_hooks.append(release)
-        for _, transfer in transfers:
-            await inr.wait_transfer(transfer)
-        inr.cycle_hooks.remove(release)
-
-        first = transfers[0][1].start_cycle - transfers[0][0]
-        spacing = [transfer.start_cycle - first for _, transfer in transfers]
-        planned = [offset for offset, _ in transfers]
-        problems = [] if spacing == planned else [f"decisions entered at {spacing}, planned {planned}"]
-        return counters_before, problems
+        return counters_before
 
     # --------------------------------------------------------------------------
     # Checks
@@ -607,7 +593,8 @@ class Table:
         tasks = [cocotb.start_soon(one(cell)) for cell in cells]
         for task in tasks:
             await task
-        before, problems = await self.fire(trials, echo)
+        before = await self.fire(trials, echo)
+        problems = []
         await self.inr.wait_idle(timeout=3000)
         await self.inr.cycles(TRANSIT)
         for trial in trials:
