@@ -21,6 +21,7 @@ package inr_pipe_pkg;
   // Free slots offered to the decision stage, one per decision still ahead
   localparam int CANDIDATES = 3;
 
+  // Field types
   typedef logic [QUOTA_W-1:0] quota_t;
   typedef logic [SENDS_W-1:0] sends_t;
   typedef logic [EMIT_W-1:0] emit_t;
@@ -32,6 +33,7 @@ package inr_pipe_pkg;
   // Table entries
   // ============================================================================
 
+  // Window entry states
   typedef enum logic [2:0] {
     ENTRY_IDLE     = 3'd0,
     ENTRY_COLLECT  = 3'd1,
@@ -83,6 +85,7 @@ package inr_pipe_pkg;
     logic         free_pending;
   } track_entry_t;
 
+  // Slot with generation
   typedef struct packed {
     slot_t slot;
     gen_t  gen;
@@ -92,6 +95,7 @@ package inr_pipe_pkg;
   // Events
   // ============================================================================
 
+  // Event sources
   typedef enum logic [2:0] {
     EVT_RELEASE = 3'd0,
     EVT_DONE    = 3'd1,
@@ -102,9 +106,7 @@ package inr_pipe_pkg;
     EVT_CHECK   = 3'd6
   } evt_kind_e;
 
-  // One event of any source. Header, send-done, slot-event, timer and command
-  // fields share group, seq, slot, gen, dtype, op and flags. A command carries
-  // the window base of a create in seq.
+  // Event of any source. A create command carries its window base in seq.
   typedef struct packed {
     evt_kind_e      kind;
     ingress_t       port;
@@ -153,9 +155,7 @@ package inr_pipe_pkg;
     slot_gen_t [CANDIDATES-1:0] cand;
   } pipe_slot_t;
 
-  // Track stage write-back into the context table, release and group-check
-  // requests, and the control packets that the egress free count does not
-  // show yet. ctrl_used is valid in every cycle.
+  // Write-back to the context stage. ctrl_used is valid in every cycle.
   typedef struct packed {
     logic        ctx_write;
     group_t      group;
@@ -166,9 +166,7 @@ package inr_pipe_pkg;
     ctrl_count_t ctrl_used;
   } ctx_wb_t;
 
-  // Track stage requests to the slot unit. An allocation pops the head of
-  // the free list and writes the owner table. A free enters the slot into
-  // the return queue with its current generation.
+  // Requests to the slot unit
   typedef struct packed {
     logic   alloc;
     logic   free;
@@ -182,7 +180,7 @@ package inr_pipe_pkg;
   // Track stage internals
   // ============================================================================
 
-  // Header checks that depend only on the group configuration
+  // Configuration header checks
   typedef struct packed {
     logic member;
     logic root;
@@ -190,7 +188,7 @@ package inr_pipe_pkg;
     logic op_ok;
   } cfg_check_t;
 
-  // Position of a sequence number against one window base
+  // Sequence position against a base
   typedef struct packed {
     logic       in_window;
     logic       dist_window;
@@ -199,10 +197,9 @@ package inr_pipe_pkg;
     logic [3:0] dist_low;
   } window_pos_t;
 
-  // Decision stage input. ctx holds every write but that of the event one
-  // stage ahead, and the window fields are taken against it. same_group and
-  // same_index compare with the event one stage ahead. last_child is the
-  // child count less one, of the context and of a create one stage ahead.
+  // Decision stage input. ctx and the window fields lack only the write of
+  // the event one stage ahead, which same_group and same_index compare with.
+  // last_child is the child count less one, also for a create one stage ahead.
   typedef struct packed {
     evt_t                      evt;
     ctx_entry_t                ctx;
@@ -239,7 +236,7 @@ package inr_pipe_pkg;
     rank_t     up_rank;
   } ctrl_entry_t;
 
-  // Decision stage result, held in the write-back stage
+  // Result of one decision
   typedef struct packed {
     logic                valid;
     group_t              group;
@@ -275,7 +272,7 @@ package inr_pipe_pkg;
     pipe_count_t         count;
   } decide_t;
 
-  // Slot event after the owner lookup
+  // Slot event with its owner
   typedef struct packed {
     slot_evt_t evt;
     group_t    group;

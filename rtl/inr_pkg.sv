@@ -48,13 +48,16 @@ package inr_pkg;
   localparam int CRC_BYTES = 28;
   localparam int TIME_W = 32;
 
-  // Beat-valid bits, deadlines and queues at their specified depths
+  // Queue depths and timeout floor
   localparam int COLLISION_DEPTH = 16;
   localparam int SEND_DONE_DEPTH = 16;
   localparam int CTRL_QUEUE_DEPTH = 16;
   localparam int CTRL_ABORT_RESERVE = 4;
   localparam int FAULT_QUEUE_DEPTH = 64;
   localparam int MIN_TIMEOUT = 1024;
+
+  // An event can drop two control packets, its ABORT down and the ABORT up
+  localparam int CTRL_DROPS_W = 2;
 
   // Retry deadlines of an operation, one timeout apart, before its abort
   localparam int RETRY_DEADLINES = 3;
@@ -142,7 +145,7 @@ package inr_pkg;
     logic [7:0]   opcode;
   } wire_hdr_t;
 
-  // Egress TUSER: destination port or replication bitmap, then flags
+  // Egress TUSER holds the destination port or replication bitmap, then flags
   localparam int TUSER_DEST_LSB = 0;
   localparam int TUSER_MCAST_BIT = 64;
   localparam int TUSER_DISCARD_BIT = 65;
@@ -182,8 +185,9 @@ package inr_pkg;
   // Element stream (ingress to crossbar to banks)
   // ============================================================================
 
-  // Tydi element stream of 32 lanes with two dimensions: last[0] closes the
-  // packet and last[1] the operation. strb low marks an empty transfer.
+  // Tydi element stream of 32 lanes and two dimensions, in which last[0]
+  // closes the packet and last[1] the operation. strb low marks an empty
+  // transfer.
   typedef struct packed {
     slot_t                 slot;
     gen_t                  gen;
@@ -425,7 +429,7 @@ package inr_pkg;
     logic nack_window;
     logic nack_stale;
     logic duplicate;
-    logic ctrl_dropped;
+    logic [CTRL_DROPS_W-1:0] ctrl_dropped;
     logic unexpected;
     logic replay;
     logic aborted;
@@ -490,9 +494,8 @@ package inr_pkg;
 
   typedef logic [CRC_W-1:0][CRC_IN_W-1:0] crc_matrix_t;
 
-  // CRC-32C (Castagnoli, reflected 0x82F63B78) over the first 28 header bytes,
-  // initial value and final XOR 0xFFFFFFFF, one bit at a time. It serves
-  // constants and assertions only, because it synthesizes to a 224-deep chain.
+  // Bit-serial CRC-32C over the first 28 header bytes. Use it only for
+  // constants and assertions, because it synthesizes to a 224-deep chain.
   function automatic logic [CRC_W-1:0] crc32c_serial(input logic [CRC_IN_W-1:0] bytes);
     logic [CRC_W-1:0] crc;
     crc = '1;

@@ -13,17 +13,16 @@ module inr_track_ctrl
     input  ctrl_entry_t                              i_entry,
     input  logic        [$clog2(CTRL_QUEUE_DEPTH):0] i_ctrl_free,
     output logic                                     o_pushed,
-    output logic                                     o_dropped,
+    output logic        [          CTRL_DROPS_W-1:0] o_dropped,
     output ctrl_count_t                              o_used,
     output logic                                     o_ctrl_valid,
     output ctrl_pkt_t                                o_ctrl
 );
 
   localparam int ROOM_W = CTRL_COUNT_W + 2;
-  localparam int DEBT_W = 3;
 
   typedef logic signed [ROOM_W-1:0] room_t;
-  typedef logic [DEBT_W-1:0] debt_t;
+  typedef logic [CTRL_DROPS_W-1:0] drops_t;
 
   // ============================================================================
   // Room
@@ -40,11 +39,13 @@ module inr_track_ctrl
   logic        first_fits;
   logic        up_fits;
   ctrl_entry_t push_entry;
-  debt_t       drops;
+  drops_t      drops;
 
+  // Room left at the egress
   assign used = queued_r + ctrl_count_t'(sent_r);
   assign room = room_t'(free_r) - room_t'(used);
 
+  // Aborts may use the reserve
   always_comb begin
     if (i_abort) begin
       first_fits = room >= room_t'(1);
@@ -54,15 +55,18 @@ module inr_track_ctrl
       up_fits    = 1'b0;
     end
 
+    // Parent half if it fits
     push_entry         = i_entry;
     push_entry.with_up = i_entry.with_up && up_fits;
 
+    // Drops per packet
     drops              = '0;
-    if (i_valid && !first_fits) drops = debt_t'(1) + debt_t'(i_entry.with_up);
-    else if (i_valid && i_entry.with_up && !up_fits) drops = debt_t'(1);
+    if (i_valid && !first_fits) drops = drops_t'(1) + drops_t'(i_entry.with_up);
+    else if (i_valid && i_entry.with_up && !up_fits) drops = drops_t'(1);
   end
 
-  assign o_pushed = i_valid && first_fits;
+  assign o_pushed  = i_valid && first_fits;
+  assign o_dropped = drops;
 
   // ============================================================================
   // Queue
@@ -100,9 +104,10 @@ module inr_track_ctrl
       .o_count(entries)
   );
 
-  // A pair leaves as the ABORT down and then the ABORT to the parent
+  // Down half, then parent half
   assign pop = head_valid && (!head.with_up || up_half_r);
 
+  // Second half to the parent
   always_comb begin
     o_ctrl = head.pkt;
     if (up_half_r) begin
@@ -115,6 +120,7 @@ module inr_track_ctrl
 
   assign o_ctrl_valid = head_valid;
 
+  // Pair half and room counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_half_r <= 1'b0;
@@ -131,22 +137,6 @@ module inr_track_ctrl
   end
 
   assign o_used = used;
-
-  // ============================================================================
-  // Drop counter pulses
-  // ============================================================================
-
-  // An event can drop two packets, and the counter input takes one a cycle
-  debt_t debt_r;
-  debt_t debt_sum;
-
-  assign debt_sum  = debt_r + drops;
-  assign o_dropped = debt_sum != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) debt_r <= '0;
-    else debt_r <= debt_sum - debt_t'(o_dropped);
-  end
 
   // ============================================================================
   // Assertions
@@ -170,8 +160,12 @@ module inr_track_ctrl
   a_pair_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_entry.with_up |-> i_abort);
 
-  a_debt_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r < debt_t'(4));
+  a_drops_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drops <= drops_t'(1) + drops_t'(i_valid && i_entry.with_up));
+
+  a_drops_only_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> drops == '0);
 `endif
 
 endmodule

@@ -25,6 +25,9 @@ PIPE_PULSES = ("membership", "dtype", "op", "count_mismatch", "nack_no_slot", "n
                "retx_request", "resend")
 EGRESS_PULSES = ("replay", "resend", "send_dropped", "discard")
 
+# Pulse fields wider than one bit (an event can drop two control packets)
+PULSE_WIDTHS = {"ctrl_dropped": 2}
+
 # Counter names in index order, and the pulses each one counts
 COUNTERS = (
     ("ECC_CORRECTED", (("bank", "corrected"),)),
@@ -78,11 +81,19 @@ class Record:
         return cls(**fields)
 
 
+def amount(pulses, name):
+    """Pulses of one name in a cycle, from a set of names or a dict of counts."""
+    if isinstance(pulses, dict):
+        return pulses.get(name, 0)
+    return int(name in pulses)
+
+
 def pack_pulses(names, pulses):
-    """Pack a set of pulse names into a struct, first name in the top bit."""
+    """Pack the pulses of one cycle into a struct, first name in the top bits."""
     value = 0
     for name in names:
-        value = (value << 1) | int(name in pulses)
+        width = PULSE_WIDTHS.get(name, 1)
+        value = (value << width) | amount(pulses, name)
     return value
 
 
@@ -139,16 +150,16 @@ class FaultModel:
             self.last_port = port
 
     def count(self, ingress, banks, pipe, egress):
-        """Add one cycle of pulses, each argument a set of pulse names."""
+        """Add one cycle of pulses, each argument a set of names or a dict of counts."""
         for index, (_, sources) in enumerate(COUNTERS):
             total = 0
             for source, name in sources:
                 if source == "ingress":
-                    total += sum(name in pulses for pulses in ingress)
+                    total += sum(amount(pulses, name) for pulses in ingress)
                 elif source == "bank":
-                    total += sum(name in pulses for pulses in banks)
+                    total += sum(amount(pulses, name) for pulses in banks)
                 elif source == "pipe":
-                    total += name in pipe
+                    total += amount(pipe, name)
                 else:
-                    total += name in egress
+                    total += amount(egress, name)
             self.counts[index] = (self.counts[index] + total) & COUNTER_MASK

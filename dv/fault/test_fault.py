@@ -11,8 +11,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from fault_model import (BANK_PULSES, COUNTER_MASK, COUNTERS, EGRESS_PULSES, INGRESS_PULSES,
-                         PIPE_PULSES, PORTS, BANKS, QUEUE_DEPTH, RECORD_W, FaultModel, Record,
-                         pack_array, pack_pulses)
+                         PIPE_PULSES, PORTS, PULSE_WIDTHS, BANKS, QUEUE_DEPTH, RECORD_W,
+                         FaultModel, Record, pack_array, pack_pulses)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -159,8 +159,10 @@ class FaultBench:
     def random_pulses(self, density):
         rng = self.rng
 
+        # A wide field takes any value it can hold
         def pick(names):
-            return {name for name in names if rng.random() < density}
+            return {name: rng.randint(1, (1 << PULSE_WIDTHS.get(name, 1)) - 1)
+                    for name in names if rng.random() < density}
 
         return ([pick(INGRESS_PULSES) for _ in range(PORTS)], [pick(BANK_PULSES) for _ in range(BANKS)],
                 pick(PIPE_PULSES), pick(EGRESS_PULSES))

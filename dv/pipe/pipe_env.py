@@ -607,8 +607,8 @@ class PipeBench:
 
         counts = value(dut.o_count)
         if counts:
-            for name, bit in f.PIPE_COUNT.unpack(counts).items():
-                self.dut_counts[name] += bit
+            for name, amount in f.PIPE_COUNT.unpack(counts).items():
+                self.dut_counts[name] += amount
 
         if int(dut.o_free_valid.value):
             self.check_bank_free(f.SLOT_FREE.unpack(value(dut.o_free)))

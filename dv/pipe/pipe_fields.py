@@ -54,7 +54,9 @@ OWNED_EVT = Layout(("kind", 2), ("slot", 9), ("gen", 4), ("group", 10), ("seq", 
 COUNTERS = ("membership", "dtype", "op", "count_mismatch", "nack_no_slot", "nack_window",
             "nack_stale", "duplicate", "ctrl_dropped", "unexpected", "replay", "aborted",
             "retx_request", "resend")
-PIPE_COUNT = Layout(*((name, 1) for name in COUNTERS))
+# An event can drop two control packets
+COUNTER_WIDTHS = {"ctrl_dropped": 2}
+PIPE_COUNT = Layout(*((name, COUNTER_WIDTHS.get(name, 1)) for name in COUNTERS))
 
 
 def pack_array(layout, items):

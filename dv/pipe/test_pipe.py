@@ -653,6 +653,31 @@ async def test_control_queue_full(dut):
 
 
 @cocotb.test()
+async def test_control_drops_in_a_burst(dut):
+    """Child ABORTs on every ingress at once, each dropping two packets on a full queue."""
+    bench = await new_bench(dut, drain="none")
+    groups = range(120, 124)
+    for gid in groups:
+        bench.create(gid, mask(*range(0, 64, 16), *range(1, 64, 16)), parent_port=3, quota=8)
+    await bench.settle()
+
+    # Open eight operations in each group
+    for gid in groups:
+        for seq in range(8):
+            bench.contribute(gid, seq, 1)
+    await bench.settle()
+
+    # One ABORT per operation, one group per ingress, so the events are back to back
+    for seq in range(8):
+        for port, gid in enumerate(groups):
+            bench.contribute(gid, seq, port * 16, opcode=m.ABORT, elem_count=0)
+    await bench.settle()
+    assert bench.model_counts["aborted"] == 32
+    assert bench.model_counts["ctrl_dropped"] >= 40, "the burst met no full queue"
+    bench.finish(minimum_decisions=64)
+
+
+@cocotb.test()
 async def test_timer_room(dut):
     """Retry and abort deadlines wait for control queue room, others do not."""
     bench = await new_bench(dut, drain="none")
