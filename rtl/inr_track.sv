@@ -5,6 +5,7 @@
 module inr_track
   import inr_pkg::*;
   import inr_pipe_pkg::*;
+  import inr_track_pkg::*;
 #(
     // Proofs take a smaller track table. Slot numbers stay SLOT_W wide.
     parameter int TRACK_SLOTS = SLOTS
@@ -59,127 +60,146 @@ module inr_track
   // ============================================================================
 
   // last_r holds the write-back stage, the result of the event decided in
-  // the previous cycle. prev_* hold the write-back stage of the cycle before.
+  // the previous cycle. prev_* hold the write-back stage of the cycle before,
+  // and earlier_ctx_r the context written back the cycle before that.
   decide_t                           last_r;
   logic                              prev_ctx_write_r;
   group_t                            prev_group_r;
   ctx_entry_t                        prev_ctx_r;
+  ctx_entry_t                        earlier_ctx_r;
   logic                              prev_track_write_r;
   slot_t                             prev_track_slot_r;
   track_entry_t                      prev_track_r;
   logic                              decide_valid_r;
   decide_in_t                        decide_in_r;
+  logic                              ctx_from_last_r;
+  logic                              ctx_from_prev_r;
   quota_t                            unreserved_r;
   retry_count_t                      retry_budget_r;
 
   // ============================================================================
-  // P4 context merge and track read
+  // P4 context view and track read
   // ============================================================================
 
   evt_t                              evt;
   logic                              from_last;
   logic                              from_prev;
-  ctx_entry_t                        merged;
   decide_in_t                        decide_in;
   slot_t                             track_slot;
   logic                              shift;
-  logic         [      WINDOW_W-1:0] index_low;
-  logic         [      WINDOW_W-1:0] base_low;
   logic         [SEQ_W-WINDOW_W-1:0] seq_hi_less;
-  window_pos_t                       ram_pos;
-  window_pos_t                       prev_pos;
-  window_pos_t                       last_pos;
-  window_pos_t                       pos;
+  ctx_view_t                         ram_view;
+  ctx_view_t                         prev_view;
+  ctx_view_t                         last_view;
+  ctx_view_t                         view;
 
-  // Serial-number distance and window test against one base
-  function automatic window_pos_t window_pos(input seq_t seq, input seq_t base,
-                                             input logic [SEQ_W-WINDOW_W-1:0] hi_less);
-    window_pos_t result;
-    seq_t        distance;
-    distance           = seq - base;
-    result.dist_window = distance < seq_t'(WINDOW);
-    result.dist_older  = distance[SEQ_W-1];
-    result.dist_far    = distance[SEQ_W-1:4] == {1'b1, (SEQ_W - 5)'(0)};
-    result.dist_low    = distance[3:0];
-    if (seq[WINDOW_W-1:0] >= base[WINDOW_W-1:0]) begin
-      result.in_window = seq[SEQ_W-1:WINDOW_W] == base[SEQ_W-1:WINDOW_W];
+  // Window position, entries and checks against one context source. They
+  // read only some fields of the context and the event.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_view_t ctx_view(input ctx_entry_t ctx, input evt_t event_in,
+                                         input logic [SEQ_W-WINDOW_W-1:0] hi_less);
+    ctx_view_t                result;
+    seq_t                     distance;
+    logic      [WINDOW_W-1:0] index;
+    logic      [WINDOW_W-1:0] base_low;
+
+    // Window position
+    distance = event_in.seq - ctx.base;
+    result.pos.dist_window = distance < seq_t'(WINDOW);
+    result.pos.dist_older = distance[SEQ_W-1];
+    result.pos.dist_far = distance[SEQ_W-1:4] == {1'b1, (SEQ_W - 5)'(0)};
+    result.pos.dist_low = distance[3:0];
+    if (event_in.seq[WINDOW_W-1:0] >= ctx.base[WINDOW_W-1:0]) begin
+      result.pos.in_window = event_in.seq[SEQ_W-1:WINDOW_W] == ctx.base[SEQ_W-1:WINDOW_W];
     end else begin
-      result.in_window = hi_less == base[SEQ_W-1:WINDOW_W];
+      result.pos.in_window = hi_less == ctx.base[SEQ_W-1:WINDOW_W];
     end
+
+    // Entries at the index
+    index            = event_in.seq[WINDOW_W-1:0];
+    base_low         = ctx.base[WINDOW_W-1:0];
+    result.entry     = ctx.entries[index];
+    result.state4    = ctx.entries[index^WINDOW_W'(WINDOW/2)].state;
+    result.slot4     = ctx.entries[index^WINDOW_W'(WINDOW/2)].slot;
+    result.base_idle = ctx.entries[base_low].state == ENTRY_IDLE;
+    result.any_below = 1'b0;
+    for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
+      result.any_below = result.any_below || ctx.entries[slot_index].below;
+    end
+    result.base_high_next = ctx.base[SEQ_W-1:WINDOW_W] + 1'b1;
+    result.last_child = ctx.child_count - 1'b1;
+
+    // Header checks
+    result.check.member = ctx.children[event_in.rank];
+    result.check.root = ctx.root;
+    result.check.type_ok = event_in.dtype == ctx.dtype ||
+        event_in.dtype == (is_int_type(ctx.dtype) ? DT_INT32 : DT_FP32);
+    result.check.op_ok = event_in.op == ctx.op;
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign evt         = i_pipe.evt;
-  assign index_low   = evt.seq[WINDOW_W-1:0];
   assign seq_hi_less = evt.seq[SEQ_W-1:WINDOW_W] - 1'b1;
 
-  // The window is placed against each source in parallel, so the wide
-  // selects do not sit ahead of the subtraction
+  // Every field is found against each source in parallel, and only the
+  // narrow views are selected by the group compares, which arrive late from
+  // the input. The whole context is merged after the register.
   assign from_last   = last_r.valid && last_r.ctx_write && last_r.group == evt.group;
   assign from_prev   = prev_ctx_write_r && prev_group_r == evt.group;
-  assign ram_pos     = window_pos(evt.seq, i_pipe.ctx.base, seq_hi_less);
-  assign prev_pos    = window_pos(evt.seq, prev_ctx_r.base, seq_hi_less);
-  assign last_pos    = window_pos(evt.seq, last_r.ctx.base, seq_hi_less);
+  assign ram_view    = ctx_view(i_pipe.ctx, evt, seq_hi_less);
+  assign prev_view   = ctx_view(prev_ctx_r, evt, seq_hi_less);
+  assign last_view   = ctx_view(last_r.ctx, evt, seq_hi_less);
 
+  // Newest context source
   always_comb begin
-    merged = i_pipe.ctx;
-    pos    = ram_pos;
-    if (from_prev) begin
-      merged = prev_ctx_r;
-      pos    = prev_pos;
-    end
-    if (from_last) begin
-      merged = last_r.ctx;
-      pos    = last_pos;
-    end
+    view = ram_view;
+    if (from_prev) view = prev_view;
+    if (from_last) view = last_view;
   end
 
-  assign track_slot = evt.kind == EVT_HDR ? merged.entries[index_low].slot : evt.slot;
+  // Track address and candidate shift
+  assign track_slot = evt.kind == EVT_HDR ? view.entry.slot : evt.slot;
   assign shift = last_r.valid && last_r.alloc;
 
   always_comb begin
-    decide_in                = '0;
-    decide_in.evt            = evt;
-    decide_in.ctx            = merged;
-    decide_in.track_slot     = track_slot;
-    decide_in.seq_hi_less    = seq_hi_less;
-    decide_in.in_window      = pos.in_window;
-    decide_in.dist_window    = pos.dist_window;
-    decide_in.dist_older     = pos.dist_older;
-    decide_in.dist_far       = pos.dist_far;
-    decide_in.dist_low       = pos.dist_low;
+    decide_in = '0;
+    decide_in.evt = evt;
+    decide_in.ctx = i_pipe.ctx;
+    decide_in.track_slot = track_slot;
+    decide_in.seq_hi_less = seq_hi_less;
 
-    base_low                 = merged.base[WINDOW_W-1:0];
-    decide_in.base_high_next = merged.base[SEQ_W-1:WINDOW_W] + 1'b1;
-    decide_in.entry          = merged.entries[index_low];
-    decide_in.state4         = merged.entries[index_low^WINDOW_W'(WINDOW/2)].state;
-    decide_in.slot4          = merged.entries[index_low^WINDOW_W'(WINDOW/2)].slot;
-    decide_in.base_idle      = merged.entries[base_low].state == ENTRY_IDLE;
-    for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
-      decide_in.any_below = decide_in.any_below || merged.entries[slot_index].below;
-    end
-    decide_in.last_child = merged.child_count - 1'b1;
+    // Fields of the selected view
+    decide_in.in_window = view.pos.in_window;
+    decide_in.dist_window = view.pos.dist_window;
+    decide_in.dist_older = view.pos.dist_older;
+    decide_in.dist_far = view.pos.dist_far;
+    decide_in.dist_low = view.pos.dist_low;
+    decide_in.base_high_next = view.base_high_next;
+    decide_in.entry = view.entry;
+    decide_in.state4 = view.state4;
+    decide_in.slot4 = view.slot4;
+    decide_in.base_idle = view.base_idle;
+    decide_in.any_below = view.any_below;
+    decide_in.last_child = view.last_child;
+    decide_in.check = view.check;
+
+    // Against a create ahead
     decide_in.last_child_create = decide_in_r.evt.child_count - 1'b1;
     decide_in.older_create = seq_t'(evt.seq - decide_in_r.evt.seq) >= seq_t'(1 << (SEQ_W - 1));
 
-    // Against the event now in the decision stage
+    // Against the event ahead
     decide_in.same_group = decide_valid_r && decide_in_r.evt.kind != EVT_RELEASE
         && decide_in_r.evt.group == evt.group;
-    decide_in.same_index = decide_in_r.evt.seq[WINDOW_W-1:0] == index_low;
+    decide_in.same_index = decide_in_r.evt.seq[WINDOW_W-1:0] == evt.seq[WINDOW_W-1:0];
 
-    // Skip the free slot taken by the event now in write-back
+    // Skip the slot just allocated
     for (int index = 0; index < 2; index++) begin
       decide_in.cand_valid[index] = i_pipe.cand_valid[index+int'(shift)];
       decide_in.cand[index]       = i_pipe.cand[index+int'(shift)];
     end
 
-    decide_in.check.member = merged.children[evt.rank];
-    decide_in.check.root = merged.root;
-    decide_in.check.type_ok = evt.dtype == merged.dtype ||
-        evt.dtype == (is_int_type(merged.dtype) ? DT_INT32 : DT_FP32);
-    decide_in.check.op_ok = evt.op == merged.op;
-
-    // The same checks against a create now in the decision stage
+    // Header checks against a create
     decide_in.check_create.member = decide_in_r.evt.children[evt.rank];
     decide_in.check_create.root = decide_in_r.evt.root;
     decide_in.check_create.type_ok = evt.dtype == decide_in_r.evt.dtype
@@ -187,19 +207,23 @@ module inr_track
     decide_in.check_create.op_ok = evt.op == decide_in_r.evt.op;
   end
 
+  // Decision stage registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) decide_valid_r <= 1'b0;
     else decide_valid_r <= i_pipe_valid;
-    decide_in_r <= decide_in;
+    decide_in_r     <= decide_in;
+    ctx_from_last_r <= from_last;
+    ctx_from_prev_r <= from_prev;
   end
 
-  // Budgets above the number of retry deadlines are never reached
+  // Clamp the retry budget
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) retry_budget_r <= retry_count_t'(RETRY_DEADLINES);
     else if (i_retries > 4'(RETRY_DEADLINES)) retry_budget_r <= retry_count_t'(RETRY_DEADLINES);
     else retry_budget_r <= retry_count_t'(i_retries);
   end
 
+  // Track table
   track_entry_t track_rdata;
 
   localparam int TRACK_ADDR_W = $clog2(TRACK_SLOTS);
@@ -221,14 +245,24 @@ module inr_track
   // P5 decision
   // ============================================================================
 
-  decide_t decided;
-  quota_t  unreserved_nxt;
+  decide_in_t decide_merged;
+  decide_t    decided;
+  quota_t     unreserved_nxt;
 
+  // Context merge of P4, taken from the registered selects. The write-back
+  // contexts that P4 saw have each moved one register on since.
+  always_comb begin
+    decide_merged = decide_in_r;
+    if (ctx_from_prev_r) decide_merged.ctx = earlier_ctx_r;
+    if (ctx_from_last_r) decide_merged.ctx = prev_ctx_r;
+  end
+
+  // Decision stage
   inr_track_decide u_decide (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_valid           (decide_valid_r),
-      .i_in              (decide_in_r),
+      .i_in              (decide_merged),
       .i_track_rdata     (track_rdata),
       .i_last            (last_r),
       .i_prev_track_write(prev_track_write_r),
@@ -240,6 +274,7 @@ module inr_track
       .o_unreserved      (unreserved_nxt)
   );
 
+  // Write-back stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_r.valid       <= 1'b0;
@@ -283,8 +318,11 @@ module inr_track
     last_r.rsp_valid     <= decided.rsp_valid;
     last_r.rsp           <= decided.rsp;
     last_r.count         <= decided.count;
+
+    // Older write-back stages
     prev_group_r         <= last_r.group;
     prev_ctx_r           <= last_r.ctx;
+    earlier_ctx_r        <= prev_ctx_r;
     prev_track_slot_r    <= last_r.track_slot;
     prev_track_r         <= last_r.track;
   end
@@ -293,9 +331,10 @@ module inr_track
   // P6 write-back and outputs
   // ============================================================================
 
-  logic        ctrl_pushed;
-  logic        ctrl_dropped;
-  ctrl_count_t ctrl_used;
+  // Control queue
+  logic                           ctrl_pushed;
+  logic        [CTRL_DROPS_W-1:0] ctrl_dropped;
+  ctrl_count_t                    ctrl_used;
 
   inr_track_ctrl u_ctrl (
       .i_clk       (i_clk),
@@ -311,6 +350,7 @@ module inr_track
       .o_ctrl      (o_ctrl)
   );
 
+  // Context write-back
   assign o_wb_valid = last_r.valid;
 
   always_comb begin
@@ -324,6 +364,7 @@ module inr_track
     o_wb.ctrl_used    = ctrl_used;
   end
 
+  // Slot requests
   assign o_op_valid = last_r.valid && (last_r.alloc || last_r.free_valid);
 
   always_comb begin
@@ -341,6 +382,7 @@ module inr_track
     end
   end
 
+  // Decisions per ingress
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       o_dec_valid[port] = last_r.valid && last_r.dec_valid && last_r.port == ingress_t'(port);
@@ -348,6 +390,7 @@ module inr_track
     end
   end
 
+  // Sends, arms, faults and responses
   assign o_send_valid    = last_r.valid && last_r.send_valid;
   assign o_send          = last_r.send;
   assign o_arm_valid     = last_r.valid && last_r.arm_valid;
@@ -394,7 +437,7 @@ module inr_track
   a_alloc_or_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(last_r.alloc && last_r.free_valid));
 
-  // Every allocation arms its slot's deadline in the same write-back
+  // Allocation arms its deadline
   a_alloc_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_op_valid && o_op.alloc |-> o_arm_valid && !o_arm.per_group && !o_arm.disarm

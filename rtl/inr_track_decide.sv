@@ -64,6 +64,7 @@ module inr_track_decide
   // on hit_prev the RAM data is undefined and i_prev_track is used instead
   assign hit_prev = i_prev_track_write && i_prev_track_slot == i_in.track_slot;
 
+  // Track entry bypass
   always_comb begin
     if (hit_last) track = i_last.track;
     else if (hit_prev) track = i_prev_track;
@@ -100,6 +101,7 @@ module inr_track_decide
       last_in_window = i_in.seq_hi_less == i_last.ctx.base[SEQ_W-1:WINDOW_W];
     end
 
+    // Base and below flags
     last_base_idle = 1'b0;
     last_any_below = 1'b0;
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
@@ -109,6 +111,7 @@ module inr_track_decide
     end
   end
 
+  // Newest window fields
   assign in_window = same_group ? last_in_window : i_in.in_window;
   assign entry     = same_group ? i_last.ctx.entries[index] : i_in.entry;
   assign state4    = same_group ? i_last.ctx.entries[index4].state : i_in.state4;
@@ -126,6 +129,7 @@ module inr_track_decide
   // distance was taken
   assign advance   = same_group ? i_last.ctx.base[3:0] - i_in.ctx.base[3:0] : 4'd0;
 
+  // Older than the window
   always_comb begin
     if (created_now) older = i_in.older_create;
     else
@@ -150,7 +154,9 @@ module inr_track_decide
   logic [WINDOW-1:0] released_keep;
   logic              prev4_open;
 
+  // Slot ownership and timer hits
   assign exists = group_context.state != GROUP_FREE;
+
   // An event of a slot still belongs to the entry only with the same slot
   // and generation, so an event of a freed or reallocated slot is ignored
   assign owns_slot = exists && in_window && entry.slot == incoming.slot
@@ -163,6 +169,7 @@ module inr_track_decide
       && incoming.seq != CLOSED_MARKER;
   assign prev4_open = has_prev4 && state4 inside {ENTRY_RETAIN, ENTRY_ABORTED, ENTRY_IDLE};
 
+  // Entries released by timers
   always_comb begin
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
       timer_released[slot_index] = (retention_hit && index == WINDOW_W'(slot_index))
@@ -187,6 +194,7 @@ module inr_track_decide
   assign candidate = i_last.valid && i_last.alloc;
   assign down_rank = group_context.root ? '0 : group_context.up_rank;
 
+  // Event view
   assign event_view = '{
           evt: incoming,
           ctx: group_context,
@@ -211,6 +219,7 @@ module inr_track_decide
           timer_released: timer_released
       };
 
+  // Default verdict
   always_comb begin
     start = '0;
     start.ctx = group_context;
@@ -218,6 +227,7 @@ module inr_track_decide
     start.unreserved = i_unreserved;
     start.abort_fault = FAULT_ABORT_RECEIVED;
 
+    // Write-back defaults
     start.out.valid = i_valid;
     start.out.group = incoming.group;
     start.out.ctx_write = incoming.kind != EVT_RELEASE;
@@ -233,8 +243,7 @@ module inr_track_decide
     start.out.fault.seq = incoming.seq;
     start.out.fault.rank = incoming.kind == EVT_HDR ? incoming.rank : '0;
 
-    // Control packet, by default a reply to the sender, which is the parent
-    // for a downward packet
+    // Control packet to the sender
     start.out.ctrl.pkt.group = incoming.group;
     start.out.ctrl.pkt.seq = incoming.seq;
     start.out.ctrl.pkt.dtype = group_context.dtype;
@@ -266,6 +275,7 @@ module inr_track_decide
   verdict_t command_verdict;
   verdict_t event_verdict;
 
+  // Decoders per event kind
   inr_track_decide_header u_header (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -302,6 +312,7 @@ module inr_track_decide
       .o_verdict(command_verdict)
   );
 
+  // Select by kind
   always_comb begin
     unique case (incoming.kind)
       EVT_HDR: event_verdict = header_verdict;
@@ -354,8 +365,7 @@ module inr_track_decide
     return verdict;
   endfunction
 
-  // The root multicasts the result and retains it, and any other node sends
-  // its partial up
+  // Root multicast or partial up
   function automatic verdict_t completion(input decide_view_t view, input verdict_t verdict);
     slot_t merge_slot;
 
@@ -409,6 +419,7 @@ module inr_track_decide
   assign complete = event_verdict.accept
       && (event_verdict.out.alloc ? last_child == '0 : track.arrived == last_child);
 
+  // Shared steps in order
   always_comb begin
     outcome = event_verdict;
     if (outcome.resend) outcome = resend_up(event_view, outcome);
@@ -416,10 +427,9 @@ module inr_track_decide
     if (complete) outcome = completion(event_view, outcome);
     if (outcome.abort_now) outcome = abort_operation(event_view, outcome);
 
-    // An entry past an IDLE base opened from below arms the group deadline.
-    // An abort arms it anyway. A root completion arms its retention deadline
-    // in the same cycle, so the group deadline then follows from a check
-    // event.
+    // An entry past an IDLE base that opens from below arms the group deadline,
+    // unless an abort already did. A root completion holds the arm port for its
+    // retention deadline, so a check event is requested to arm it later.
     if (outcome.opened_below && past_base && base_idle && !outcome.abort_now) begin
       if (outcome.out.arm_valid) begin
         outcome.out.check_valid = 1'b1;
@@ -451,6 +461,7 @@ module inr_track_decide
   logic                            closed_start;
   decide_t                         final_out;
 
+  // Releases and base advance
   assign release_any = outcome.free_entry || free_prev4;
   assign apply = incoming.kind != EVT_RELEASE && outcome.ctx.state != GROUP_FREE;
   assign base_high_next = same_group ? i_last.ctx.base[SEQ_W-1:WINDOW_W] + 1'b1
@@ -474,6 +485,7 @@ module inr_track_decide
       .o_unreserved    (o_unreserved)
   );
 
+  // Closed period and response
   always_comb begin
     final_out = outcome.out;
     final_out.release_valid = release_any;
@@ -516,17 +528,18 @@ module inr_track_decide
       i_valid && incoming.kind != EVT_RELEASE && outcome.ctx.state != GROUP_FREE
       |-> o_unreserved <= quota_t'(SLOTS) && settled.own_left <= outcome.ctx.quota);
 
-  // One arm per event, and a closed group never gets the plain group deadline
+  // One arm per event
   a_one_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && closed_start |-> !outcome.out.arm_valid && !outcome.out.check_valid);
 
+  // Closed group keeps its marker
   a_closed_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && group_context.closed && outcome.out.arm_valid && outcome.out.arm.per_group
       |-> outcome.out.arm.seq == CLOSED_MARKER);
 
-  // IDLE entries are never marked opened from below
+  // IDLE entries never below
   for (genvar slot_index = 0; slot_index < WINDOW; slot_index++) begin : g_below_assert
     a_idle_not_below :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -534,6 +547,7 @@ module inr_track_decide
         |-> !settled.entries[slot_index].below);
   end
 
+  // Released entries known early
   logic [WINDOW-1:0] released_state;
 
   always_comb begin
@@ -543,12 +557,12 @@ module inr_track_decide
     end
   end
 
-  // Commands release nothing, and a base entry is never left RELEASED
   a_released_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && apply && incoming.kind != EVT_CMD |-> released_state == (released_keep
       | (release4 ? WINDOW'(1) << index4 : '0)));
 
+  // Base entry never RELEASED
   a_base_not_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && exists |-> group_context.entries[group_context.base[WINDOW_W-1:0]].state != ENTRY_RELEASED);

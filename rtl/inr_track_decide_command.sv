@@ -22,8 +22,8 @@ module inr_track_decide_command
   // Create
   // ============================================================================
 
-  // The new context starts with every entry IDLE at the base of the command
   function automatic verdict_t create(input decide_view_t view, input verdict_t verdict);
+    // Refusals first
     if (view.ctx.state == GROUP_ACTIVE) begin
       verdict.out.rsp.status = CMD_EXISTS;
     end else if (view.ctx.state == GROUP_CLOSING) begin
@@ -34,6 +34,7 @@ module inr_track_decide_command
     end else if (view.evt.quota > view.unreserved) begin
       verdict.out.rsp.status = CMD_NO_QUOTA;
     end else begin
+      // Fresh context at base
       verdict.ctx             = '0;
       verdict.ctx.state       = GROUP_ACTIVE;
       verdict.ctx.children    = view.evt.children;
@@ -73,6 +74,7 @@ module inr_track_decide_command
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Commands only
   always_comb begin
     if (i_view.evt.kind == EVT_CMD) o_verdict = command(i_view, i_verdict);
     else o_verdict = i_verdict;

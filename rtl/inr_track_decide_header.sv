@@ -36,7 +36,7 @@ module inr_track_decide_header
     return out;
   endfunction
 
-  // The ABORT goes back to the sender, like every reply
+  // ABORT back to the sender
   function automatic decide_t abort_reply(input decide_t out);
     out.ctrl_valid      = 1'b1;
     out.ctrl_abort      = 1'b1;
@@ -48,13 +48,12 @@ module inr_track_decide_header
   // Contribution
   // ============================================================================
 
-  // An IDLE entry opens with a slot and arms its retry chain, or the abort
-  // deadline alone without a budget
   function automatic verdict_t open_entry(input decide_view_t view, input verdict_t verdict);
     verdict.out.alloc = 1'b1;
     verdict.out.alloc_slot = view.cand;
     verdict.ctx.entries[view.index] = '{state: ENTRY_COLLECT, below: 1'b1, slot: view.cand.slot};
 
+    // Fresh track entry
     verdict.track = '0;
     verdict.track.group = view.evt.group;
     verdict.track.seq = view.evt.seq;
@@ -64,6 +63,7 @@ module inr_track_decide_header
     verdict.accept = 1'b1;
     verdict.opened_below = 1'b1;
 
+    // With no retry budget, the abort deadline is armed in place of the retry chain
     verdict.out.arm_valid = 1'b1;
     verdict.out.arm = slot_arm(
         view.retry_budget == '0 ? TIMER_ABORT : TIMER_RETRY,
@@ -86,7 +86,7 @@ module inr_track_decide_header
     return verdict;
   endfunction
 
-  // A child that missed the result gets it again from the retained slot
+  // Replay the retained result
   function automatic verdict_t retained_contribution(input decide_view_t view,
                                                      input verdict_t verdict);
     if (!view.track.data_complete) begin
@@ -137,7 +137,7 @@ module inr_track_decide_header
   // Packets from the parent
   // ============================================================================
 
-  // The parent's RESULT is stored into the slot and sent on to the children
+  // Store and forward RESULT
   function automatic verdict_t result(input decide_view_t view, input verdict_t verdict);
     if (view.evt.down && view.in_window && view.entry.state == ENTRY_UPWAIT) begin
       verdict.out.dec = '{
@@ -196,7 +196,7 @@ module inr_track_decide_header
     return verdict;
   endfunction
 
-  // A child's ABORT opens an IDLE entry from below, the parent's does not
+  // Abort an open entry
   function automatic verdict_t abort_packet(input decide_view_t view, input verdict_t verdict);
     if (view.in_window && view.entry.state inside {ENTRY_IDLE, ENTRY_COLLECT, ENTRY_UPWAIT}) begin
       verdict.abort_now    = 1'b1;
@@ -221,6 +221,7 @@ module inr_track_decide_header
     count_ok = !(view.in_window && holds_slot(view.entry.state)) ||
         view.evt.elem_count == view.track.elem_count;
 
+    // Checks in priority order
     if (!view.exists || (!view.evt.down && !view.check.member)
         || (view.evt.down && view.check.root)) begin
       verdict.out.fault_valid = 1'b1;
@@ -255,6 +256,7 @@ module inr_track_decide_header
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Headers only
   always_comb begin
     if (i_view.evt.kind == EVT_HDR) o_verdict = header(i_view, i_verdict);
     else o_verdict = i_verdict;
@@ -265,12 +267,13 @@ module inr_track_decide_header
   // ============================================================================
 
 `ifndef SYNTHESIS
-  // A slot is taken only for an IDLE entry, and a child is merged once
+  // Slot only for IDLE
   a_alloc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && o_verdict.out.alloc
       |-> i_view.evt.kind == EVT_HDR && i_view.entry.state == ENTRY_IDLE && i_view.cand_valid);
 
+  // Child merged once
   a_accept_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && o_verdict.accept && !o_verdict.out.alloc

@@ -22,12 +22,10 @@ module inr_track_decide_slot
   // Send-done
   // ============================================================================
 
-  // Every send-done returns its reference to the slot. It changes the
-  // operation only while the entry still holds it in the phase that started
-  // the send.
   function automatic verdict_t send_done(input decide_view_t view, input verdict_t verdict);
     logic phase_send;
 
+    // Return the reference
     verdict.out.track_write = 1'b1;
     verdict.track.sends     = view.track.sends - 1'b1;
     if (verdict.track.sends == '0 && view.track.free_pending) begin
@@ -36,6 +34,8 @@ module inr_track_decide_slot
       verdict.track.free_pending = 1'b0;
     end
 
+    // A send-done changes the operation only while the entry still holds it in the phase
+    // that started the send.
     phase_send = (view.evt.send_kind == SEND_UP_PARTIAL && view.entry.state == ENTRY_UPWAIT)
         || (view.evt.send_kind inside {SEND_ROOT_MCAST, SEND_RESULT_MCAST}
         && view.entry.state == ENTRY_RETAIN);
@@ -70,6 +70,7 @@ module inr_track_decide_slot
           verdict.out.track_write = 1'b1;
         end
       end else begin
+        // Abort an operation in progress
         verdict.abort_now = 1'b1;
         verdict.abort_up = 1'b1;
         verdict.abort_fault = view.evt.slot_evt == SLOT_EVT_TRUNCATED ? FAULT_TRUNCATED :
@@ -84,6 +85,7 @@ module inr_track_decide_slot
   // ============================================================================
 
   function automatic verdict_t slot_release(input decide_view_t view, input verdict_t verdict);
+    // Free now or after sends
     verdict.out.track_write = 1'b1;
     if (view.track.sends == '0) begin
       verdict.out.free_valid     = 1'b1;
@@ -93,6 +95,7 @@ module inr_track_decide_slot
       verdict.track.free_pending = 1'b1;
     end
 
+    // Disarm the retention deadline
     verdict.out.arm_valid  = 1'b1;
     verdict.out.arm        = slot_arm(TIMER_RETENTION, view.slot, view.track.gen, '0, '0);
     verdict.out.arm.disarm = 1'b1;
@@ -119,10 +122,12 @@ module inr_track_decide_slot
   // ============================================================================
 
 `ifndef SYNTHESIS
+  // Send-done has a send
   a_send_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_view.evt.kind == EVT_DONE |-> i_view.track.sends != '0);
 
+  // Free only when unsent
   a_free_unsent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && o_verdict.out.free_valid

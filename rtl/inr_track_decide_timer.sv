@@ -42,11 +42,14 @@ module inr_track_decide_timer
   function automatic verdict_t timer(input decide_view_t view, input verdict_t verdict);
     if (view.retention_hit) verdict.free_entry = 1'b1;
 
+    // Abort deadline
     if (view.deadline_hit && view.evt.timer == TIMER_ABORT) begin
       verdict.abort_now   = 1'b1;
       verdict.abort_up    = 1'b1;
       verdict.abort_fault = FAULT_ABORT_TIMEOUT;
     end
+
+    // Retry deadline
     if (view.deadline_hit && view.evt.timer == TIMER_RETRY && view.track.retries_left != '0) begin
       verdict = retry(view, verdict);
     end
@@ -59,6 +62,7 @@ module inr_track_decide_timer
       end
     end
 
+    // Apply timer releases
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
       if (view.timer_released[slot_index]) verdict.ctx.entries[slot_index].state = ENTRY_RELEASED;
     end
@@ -96,13 +100,13 @@ module inr_track_decide_timer
   // ============================================================================
 
 `ifndef SYNTHESIS
-  // A retry asks only children that have not contributed, and spends budget
-  // that is there
+  // Retry asks missing children
   a_request_missing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_view.evt.kind == EVT_TIMER && o_verdict.out.ctrl_valid
       |-> o_verdict.out.ctrl.pkt.dest != '0 && (o_verdict.out.ctrl.pkt.dest & i_view.track.bitmap) == '0);
 
+  // Budget spent only when left
   a_budget_spent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_view.evt.kind == EVT_TIMER

@@ -17,11 +17,27 @@ package inr_track_pkg;
   localparam logic [SEQ_W-1:0] GROUP_MARKER = 16'd0;
 
   // ============================================================================
+  // Context read
+  // ============================================================================
+
+  // View of one context source
+  typedef struct packed {
+    window_pos_t               pos;
+    window_entry_t             entry;
+    entry_state_e              state4;
+    slot_t                     slot4;
+    logic                      base_idle;
+    logic                      any_below;
+    logic [SEQ_W-WINDOW_W-1:0] base_high_next;
+    child_count_t              last_child;
+    cfg_check_t                check;
+  } ctx_view_t;
+
+  // ============================================================================
   // Decision types
   // ============================================================================
 
-  // Event, context and entries after every bypass, as each decision part
-  // reads them
+  // Decision view after bypasses
   typedef struct packed {
     evt_t                evt;
     ctx_entry_t          ctx;
@@ -46,8 +62,7 @@ package inr_track_pkg;
     logic [WINDOW-1:0]   timer_released;
   } decide_view_t;
 
-  // Outputs and table writes of one event, and the requests that the steps
-  // shared by every kind act on
+  // Verdict and shared step requests
   typedef struct packed {
     decide_t      out;
     ctx_entry_t   ctx;

@@ -43,11 +43,13 @@ module inr_track_window
   quota_t own_left;
   quota_t shared_held;
 
+  // Own or shared quota
   assign alloc_own       = i_alloc && i_own_left != '0;
   assign alloc_shared    = i_alloc && i_own_left == '0;
   assign release_shared  = i_release && (i_shared_held != '0 || alloc_shared);
   assign release_own     = i_release && !release_shared;
 
+  // Both ends in parallel
   assign own_less        = i_own_left - 1'b1;
   assign own_more        = i_own_left + 1'b1;
   assign shared_less     = i_shared_held - 1'b1;
@@ -55,6 +57,7 @@ module inr_track_window
   assign unreserved_less = i_unreserved - 1'b1;
   assign unreserved_more = i_unreserved + 1'b1;
 
+  // Select by decision
   always_comb begin
     own_left    = i_ctx.own_left;
     shared_held = i_ctx.shared_held;
@@ -63,6 +66,7 @@ module inr_track_window
     if (alloc_shared && !release_shared) shared_held = shared_more;
     else if (release_shared && !alloc_shared) shared_held = shared_less;
 
+    // Unreserved pool
     o_unreserved = i_unreserved_evt;
     if (alloc_shared && !release_shared) o_unreserved = unreserved_less;
     else if (release_shared && !alloc_shared) o_unreserved = unreserved_more;
@@ -80,6 +84,7 @@ module inr_track_window
 
   assign base_low = i_ctx.base[WINDOW_W-1:0];
 
+  // Offsets from the base
   always_comb begin
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
       offset[slot_index] = WINDOW_W'(slot_index) - base_low;
@@ -105,10 +110,14 @@ module inr_track_window
     logic       [WINDOW_W-1:0] new_low;
     result  = ctx;
     new_low = base_low;
+
+    // Passed and first entries
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
       passed[slot_index] = released[slot_index] && (&(released | ~ahead[slot_index]));
       first[slot_index]  = !released[slot_index] && (&(released | ~ahead[slot_index]));
     end
+
+    // Move the base
     for (int slot_index = 0; slot_index < WINDOW; slot_index++) begin
       if (first[slot_index]) new_low = WINDOW_W'(slot_index);
       if (passed[slot_index]) begin
@@ -131,6 +140,7 @@ module inr_track_window
   logic                    busy_keep;
   logic                    busy_drop;
 
+  // Drop entry s - 4
   always_comb begin
     drop_ctx                         = i_ctx;
     drop_ctx.entries[i_index4].state = ENTRY_RELEASED;
@@ -151,9 +161,11 @@ module inr_track_window
     end
   end
 
+  // Advance both ways
   assign settled_keep = i_apply ? advance(i_ctx, i_released) : i_ctx;
   assign settled_drop = i_apply ? advance(drop_ctx, released_drop) : drop_ctx;
 
+  // Pick by the late release
   always_comb begin
     o_ctx = i_release4 ? settled_drop : settled_keep;
     o_ctx.own_left = own_left;
