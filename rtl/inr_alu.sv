@@ -24,7 +24,7 @@ module inr_alu
     output flags_t                             o_narrow_flags
 );
 
-  // The lanes are built for a five-stage adder
+  // Five-stage adder only
   if (ALU_LATENCY != 5) begin : g_latency_check
     $error("inr_alu is built for ALU_LATENCY = 5");
   end
@@ -101,9 +101,8 @@ module inr_alu
     end
   end
 
-  // The type is decoded into its format fields a stage early, beside the
-  // result registers. Each field bit then drives the 32 classifiers, in place
-  // of three type bits that each drive every classifier through the decode.
+  // The type is decoded a stage early, beside the result registers, so that
+  // each format bit drives the 32 classifiers without a decode in the path.
   always_ff @(posedge i_clk) begin
     format_r       <= format_of(dtype_r[TYPE_STAGES-1]);
     narrow_lanes_r <= narrows(dtype_r[TYPE_STAGES-1]) ? lanes_r[TYPE_STAGES-1] : '0;
@@ -138,7 +137,7 @@ module inr_alu
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 
-  // Every accepted operation leaves exactly ALU_LATENCY cycles later
+  // Fixed latency
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##ALU_LATENCY o_valid);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##ALU_LATENCY !o_valid);

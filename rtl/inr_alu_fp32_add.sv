@@ -241,8 +241,8 @@ module inr_alu_fp32_add
   logic special_sign_r4;
   logic invalid_r4;
 
-  // Mantissa add. The two's complement increment rides in on an extra low bit,
-  // which keeps it one carry chain.
+  // The two's complement increment rides in on an extra low bit to keep the
+  // add one carry chain.
   assign carry_sum = {1'b0, big_sig_r3, 3'b000, subtract_r3} + {small_ext_r3, subtract_r3};
 
   // Leading-zero tree
@@ -307,9 +307,9 @@ module inr_alu_fp32_add
   assign carry_out       = sum_r4[SUM_W-1];
   assign hidden_in_place = sum_r4[SUM_W-2];
 
-  // Far path: the leading one is at most one place from the hidden bit, so
-  // the sum is framed three ways and each frame is rounded in parallel.
-  // Exponent 1 never moves left, which leaves a subnormal in place.
+  // On the far path the leading one is at most one place from the hidden
+  // bit, so the three framings are rounded in parallel. Exponent 1 never
+  // moves left, which leaves a subnormal in place.
   assign frame[0]        = sum_r4;
   assign frame[1]        = sum_r4 << 1;
   assign frame[2]        = sum_r4 << 2;
@@ -334,7 +334,7 @@ module inr_alu_fp32_add
     else far_rounded = frame_rounded[2];
   end
 
-  // Near path: exact, so it needs the full shift and no rounding
+  // The near path is exact and takes the full shift without rounding
   assign near_normalized = near_diff_r4 << near_zeros_r4;
   assign near_exp = near_normalized[NEAR_W-1] ? big_exp_r4 - EXP_W'(near_zeros_r4) : '0;
   assign use_near = near_r4 && sum_r4[SUM_W-1-:3] == '0;

@@ -39,9 +39,9 @@ module inr_alu_minmax
   assign mag_less  = a_mag < b_mag;
   assign mag_equal = a_mag == b_mag;
 
-  // One magnitude compare serves both types. Two's complement words of equal
-  // sign order like their low bits, and sign-magnitude floats of negative sign
-  // order the other way. Signed zeros differ in sign, so -0 orders below +0.
+  // One magnitude compare serves both types, since two's complement words of
+  // equal sign order like their low bits. Negative floats order the other
+  // way, and -0 orders below +0.
   always_comb begin
     if (a_sign != b_sign) a_less = a_sign;
     else if (i_int || !a_sign) a_less = mag_less;

@@ -61,9 +61,8 @@ package inr_alu_pkg;
     logic              at_largest;
   } narrow_class_t;
 
-  // Only the data path reads the magnitude. A caller that needs just the
-  // flags leaves it unused, and synthesis then drops the shifter. Each
-  // function reads only some fields of the format table.
+  // A caller that needs only the flags leaves the magnitude unused, and
+  // synthesis drops the shifter. Each function reads some fields of the format.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic narrow_class_t narrow_class_of(input format_t format,
                                                     input logic [LANE_W-1:0] data);
@@ -90,7 +89,7 @@ package inr_alu_pkg;
     lane.nan = exp_field == NARROW_EXP_ONES && data[NARROW_FRAC_W-1:0] != '0;
     lane.infinity = exp_field == NARROW_EXP_ONES && data[NARROW_FRAC_W-1:0] == '0;
 
-    // Distance below the target's normal range, plus the dropped fraction bits
+    // Shift to the target precision
     subnormal_out = exp_eff < format.threshold;
     below = subnormal_out ? format.threshold - exp_eff : '0;
     shift_total = {1'b0, below} + (NARROW_EXP_W + 1)'(NARROW_FRAC_W - format.man_w);
@@ -112,8 +111,8 @@ package inr_alu_pkg;
         | (NARROW_FIELD_W - 1)'(keep_guard[NARROW_KEEP_W:1]) & fraction_mask;
 
     // A value passes the largest one only from the top exponent, where the
-    // shift is fixed, so the range check reads the fraction of the input and
-    // not the shifter
+    // shift is fixed. The range check therefore reads the input fraction and
+    // not the shifter.
     top_fraction = (NARROW_FIELD_W - 1)'(data[NARROW_FRAC_W-1:0] >>
         (NARROW_FRAC_W - int'(format.man_w)));
     largest_fraction = format.largest & fraction_mask;

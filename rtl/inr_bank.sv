@@ -118,7 +118,6 @@ module inr_bank
     end
   end
 
-
   // ============================================================================
   // Port stage and beat buffer
   // ============================================================================
@@ -188,8 +187,7 @@ module inr_bank
     rd_op.is_int    = 1'b1;
   end
 
-  // Buffer entries are taken at the port and given back when the data is read
-  // for the ALU, or when the beat is dropped.
+  // Buffer entry return
   assign buffer_release       = stage_valid_r[AGE_CORRECT] && !stage_r[AGE_CORRECT].read_back;
   assign buffer_release_index = stage_r[AGE_CORRECT].buffer_index;
 
@@ -317,9 +315,8 @@ module inr_bank
   );
 
   // A read of the word written in the same cycle returns undefined data, so
-  // the written word is held for a cycle and replaces it. Merges never meet
-  // a merge of their word here, but read-backs are not waited on, and a
-  // merge may read a word that a read-back is scrubbing.
+  // the written word is held for a cycle and replaces it. Two merges of one
+  // word never meet here, but a merge and an unwaited read-back can.
   assign ram_bypass = ram_rd_en && ram_wr_en && ram_rd_index == ram_wr_index;
 
   always_ff @(posedge i_clk) begin
@@ -368,12 +365,10 @@ module inr_bank
 
   assign shadow = issue_word_match != '0;
 
-  // A merge that reads a word before a read-back of it has written it back
-  // finds the same error. The read-back is then put in shadow and leaves the
-  // count and the repair to the merge, so that the error counts once. The
-  // word's valid bit is left out to keep its bit select off this path, which
-  // is safe because a read-back of a word that is not valid, or that a free
-  // kills, counts nothing anyway.
+  // A read-back is put in shadow when a merge reads its word before the
+  // read-back writes back, so that the merge alone counts and repairs the
+  // error. The valid bit is left out for timing, since an invalid or freed
+  // word counts nothing anyway.
   assign merge_reads_word = ram_rd_en && !stage_r[AGE_ISSUE].read_back && !stage_r[AGE_ISSUE].kill;
 
   always_comb begin

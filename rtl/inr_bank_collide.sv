@@ -124,7 +124,7 @@ module inr_bank_collide
   end
 
   // ============================================================================
-  // Priority stage: youngest earlier op on the same word
+  // Priority stage and predecessor search
   // ============================================================================
 
   logic         last_ok_r;
@@ -177,9 +177,9 @@ module inr_bank_collide
   // Issue choice
   // ============================================================================
 
-  // An entry may issue once its delay is down to one. An exact entry must
-  // issue in that very cycle, because its predecessor then leaves the ALU and
-  // is forwarded. A waiting entry starts its delay when its predecessor issues.
+  // An entry may issue once its delay is down to one, and an exact entry must
+  // issue in that very cycle because its predecessor is then forwarded from
+  // the ALU. A waiting entry starts its delay when its predecessor issues.
 
   logic          [DEPTH-1:0] queue_due;
   logic          [DEPTH-1:0] queue_ready;
@@ -200,7 +200,7 @@ module inr_bank_collide
   logic                      pri_issue;
   logic                      pri_enqueue;
 
-  // Ready entries are taken round robin from the one after the last taken
+  // Round robin over ready entries
   always_comb begin
     due_index  = '0;
     ready_low  = '0;
@@ -284,8 +284,8 @@ module inr_bank_collide
   // Merge turn
   // ============================================================================
 
-  // A ready entry passed over, or a beat with room refused for a read-back,
-  // gives way. After QUEUE_YIELD_LIMIT such cycles in a row, the next cycle
+  // After QUEUE_YIELD_LIMIT cycles in a row in which a ready entry is passed
+  // over or a beat with room is refused for a read-back, the next cycle
   // without a due entry is a merge turn. The turn is registered to keep the
   // read-back ready free of the late valid inputs.
   logic         port_yield;
@@ -434,13 +434,13 @@ module inr_bank_collide
   localparam int READY_WAIT_BOUND = DEPTH * (QUEUE_YIELD_LIMIT + 1);
   localparam int READY_WAIT_W = $clog2(READY_WAIT_BOUND + 1);
 
-  logic [DEPTH-1:0] queue_missed;
-  logic [DEPTH-1:0] queue_orphan;
+  logic [       DEPTH-1:0] queue_missed;
+  logic [       DEPTH-1:0] queue_orphan;
 
   // Cycles that each ready entry was passed over, leaving out due issues
-  logic [ READY_WAIT_W-1:0] ready_wait_r[DEPTH];
-  logic [        DEPTH-1:0] ready_late;
-  logic [  YIELD_COUNT_W:0] port_wait_r;
+  logic [READY_WAIT_W-1:0] ready_wait_r [DEPTH];
+  logic [       DEPTH-1:0] ready_late;
+  logic [ YIELD_COUNT_W:0] port_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

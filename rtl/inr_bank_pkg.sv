@@ -85,9 +85,9 @@ package inr_bank_pkg;
   // A read-back answers from the ALU input stage
   localparam int RSP_LATENCY = AGE_ALU_IN + 1;
 
-  // Beat data waits here from the port to the ALU. The queue and the two
-  // entry stages hold at most COLLISION_DEPTH beats, and four more are past
-  // the issue stage, which leaves four of the extra entries spare.
+  // Beat data waits here from the port to the ALU. The queue and both entry
+  // stages hold at most COLLISION_DEPTH beats and four more are past issue,
+  // so four of the extra entries are spare.
   localparam int BUFFER_EXTRA = 8;
   localparam int BUFFER_DEPTH = COLLISION_DEPTH + BUFFER_EXTRA;
   localparam int BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
@@ -168,8 +168,8 @@ package inr_bank_pkg;
   // SECDED parity-check columns
   // ============================================================================
 
-  // Hsiao code: data bit i gets the i-th odd-weight column of weight three or
-  // more, taken by weight and then by value. Check bits own the unit columns.
+  // Data bit i takes the i-th odd-weight column of weight three or more,
+  // ordered by weight and then by value. Check bits own the unit columns.
   function automatic logic [PAIR_CHECK_W-1:0] secded_column(input int check_w, input int index);
     int found;
     found = 0;

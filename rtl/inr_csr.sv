@@ -181,9 +181,9 @@ module inr_csr
   logic [RESP_W-1:0] b_resp_r;
   logic              write_exec;
 
-  // Ready and BVALID are gated by the reset input itself, because their
-  // registers clear only at the first reset edge. Both are then low in every
-  // cycle of reset, and ready is high in the first cycle after it.
+  // Ready and BVALID are gated by the reset input, because their registers
+  // clear only at the first reset edge. Both are then low in every cycle of
+  // reset and ready rises in the first cycle after it.
   assign o_awready  = i_rst_n && !aw_valid_r && !b_valid_r;
   assign o_wready   = i_rst_n && !w_valid_r && !b_valid_r;
   assign write_exec = aw_valid_r && w_valid_r;
@@ -239,6 +239,7 @@ module inr_csr
 
   assign write_cmd = write_exec && aw_addr_r == ADDR_GRP_CMD && !busy_r &&
       w_data_r[CMD_KIND_W-1:0] != '0;
+
   // Retention of at least four timeouts, compared after the lower limit.
   // Both limits are compared in parallel and the write data only selects.
   assign write_low = w_data_r < DATA_W'(MIN_TIMEOUT);
@@ -251,8 +252,7 @@ module inr_csr
 
   assign write_refused = !write_known || (aw_addr_r == ADDR_GRP_CMD && busy_r) || time_refused;
 
-  // The responses are reset with their valids, so that BRESP and RRESP are
-  // known from reset on, as every other control output is
+  // Responses are reset so that they are known from reset on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) b_resp_r <= RESP_OKAY;
     else if (write_exec) b_resp_r <= write_refused ? RESP_SLVERR : RESP_OKAY;

@@ -31,6 +31,7 @@ module inr_ctx
     input  ctx_wb_t                                 i_wb
 );
 
+  // Local sizes
   localparam int RELEASE_DEPTH = 8;
   localparam int CHECK_DEPTH = 8;
   localparam int ROOM_W = CTRL_COUNT_W + 2;
@@ -112,11 +113,10 @@ module inr_ctx
   // Control queue room for timer events
   // ============================================================================
 
-  // Packets that the events in flight may still emit, at most two each. The
-  // room is taken a cycle ahead from the free count and the packets not yet
-  // in it, less what the grant of this cycle may emit. The event leaving the
-  // flight window pushes no more than its own count, so the register never
-  // overstates the room.
+  // The room is taken a cycle ahead from the free count, less the packets
+  // that the events in flight (two at most each) and this cycle's grant may
+  // still emit. It is never overstated, because the event leaving the flight
+  // window pushes no more than its own count.
   emit_t [EVENT_FLIGHT-1:0] emit_r;
   emit_t                    grant_emit;
   room_t                    in_flight_r;
@@ -125,11 +125,11 @@ module inr_ctx
   logic                     abort_room_r;
   logic                     timer_room;
 
-  // Requests leave the abort reserve free, aborts may use it. Both compares
-  // are registered, so a timer grant waits on one select.
   assign room_nxt = room_t'(i_ctrl_free) - room_t'(i_wb.ctrl_used) - in_flight_r
       - room_t'(grant_emit);
 
+  // Retry requests leave the abort reserve free and aborts may use it. Both
+  // compares are registered, so a timer grant waits on one select.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retry_room_r <= 1'b0;
@@ -140,6 +140,7 @@ module inr_ctx
     end
   end
 
+  // Room by timer kind
   always_comb begin
     unique case (i_timer.kind)
       TIMER_RETRY: timer_room = retry_room_r;
@@ -172,11 +173,10 @@ module inr_ctx
   logic                 grant;
   evt_t                 grant_evt;
 
+  // Grants wait for the sweep
   assign enable         = !sweep_r;
 
-  // Round robin from the ingress after the last header granted. hdr_after_r
-  // marks the ingresses past it, so the pick is a find-first over the masked
-  // requests and then over all of them.
+  // Header round robin
   assign hdr_masked     = i_hdr_valid & hdr_after_r;
   assign hdr_candidates = (|hdr_masked) ? hdr_masked : i_hdr_valid;
 
@@ -198,6 +198,7 @@ module inr_ctx
   // ones, so they go first and their queues stay within the events in flight
   assign inject = release_valid || check_valid;
 
+  // Source priority
   always_comb begin
     take_release = enable && release_valid;
     take_check = enable && !release_valid && check_valid;
@@ -211,6 +212,7 @@ module inr_ctx
         && !take_timer && !i_cmd_valid && (|i_hdr_valid);
   end
 
+  // Grant and ready
   assign grant = take_release | take_check | take_done | take_owned | take_timer | take_cmd
       | take_hdr;
   assign release_pop = take_release;
@@ -222,6 +224,7 @@ module inr_ctx
 
   assign o_hdr_ready = take_hdr ? hdr_first : '0;
 
+  // Round robin pointer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hdr_after_r <= '1;
     else if (take_hdr) hdr_after_r <= hdr_after_nxt;
@@ -301,6 +304,7 @@ module inr_ctx
     end
   end
 
+  // Packets in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       emit_r      <= '0;
@@ -323,12 +327,14 @@ module inr_ctx
   group_t                                   ctx_write_group;
   ctx_entry_t                               ctx_write_data;
 
+  // P1 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) p1_valid_r <= 1'b0;
     else p1_valid_r <= grant;
     p1_evt_r <= grant_evt;
   end
 
+  // Sweep or write-back
   assign ctx_write       = sweep_r || (i_wb_valid && i_wb.ctx_write);
   assign ctx_write_group = sweep_r ? sweep_group_r : i_wb.group;
   assign ctx_write_data  = sweep_r ? ctx_entry_t'('0) : i_wb.ctx;
@@ -346,7 +352,7 @@ module inr_ctx
       .i_wr_data(ctx_write_data)
   );
 
-  // Children popcount of a create, first half
+  // Children popcount, first half
   always_comb begin
     for (int index = 0; index < BYTES; index++) begin
       p1_byte_count[index] = '0;
@@ -372,6 +378,7 @@ module inr_ctx
   ctx_entry_t                               p2_ctx;
   evt_t                                     p2_evt;
 
+  // P2 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2_valid_r   <= 1'b0;
@@ -392,13 +399,14 @@ module inr_ctx
   assign ctx_written_at_read = last_write_r && last_group_r == p2_evt_r.group;
   assign ctx_written_now     = i_wb_valid && i_wb.ctx_write && i_wb.group == p2_evt_r.group;
 
+  // Context bypass
   always_comb begin
     p2_ctx = ctx_rdata;
     if (ctx_written_at_read) p2_ctx = last_ctx_r;
     if (ctx_written_now) p2_ctx = i_wb.ctx;
   end
 
-  // Children popcount of a create, second half
+  // Children popcount, second half
   always_comb begin
     p2_evt             = p2_evt_r;
     p2_evt.child_count = '0;
@@ -407,6 +415,7 @@ module inr_ctx
     end
   end
 
+  // Output register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_pipe_valid <= 1'b0;
     else o_pipe_valid <= p2_valid_r;
@@ -437,6 +446,7 @@ module inr_ctx
   a_no_grant_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !grant && !i_wb_valid);
 
+  // Flight window sum
   function automatic room_t emit_sum(input emit_t [EVENT_FLIGHT-1:0] emits);
     room_t sum = '0;
     for (int stage = 0; stage < EVENT_FLIGHT; stage++) sum = sum + room_t'(emits[stage]);
@@ -446,7 +456,7 @@ module inr_ctx
   a_in_flight_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r == emit_sum(emit_r));
 
-  // Sources hold an event until it is granted
+  // Sources hold until granted
   a_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid && !o_done_ready |=> i_done_valid && $stable(
@@ -479,6 +489,7 @@ module inr_ctx
     ));
   end
 
+  // Cover points
   c_ctx_written_at_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r && ctx_written_at_read);
 

@@ -103,12 +103,10 @@ module inr_egress
     for (int ctx = 0; ctx < SEND_CONTEXTS; ctx++) busy_count = busy_count + BUSY_W'(ctx_busy[ctx]);
   end
 
-  // Every busy context keeps one entry of the done queue, and DROP_RESERVE
-  // entries are left for drops, which are reported at once. The pipeline
-  // grants no event that can send while a send-done waits, so at most
-  // LATE_SENDS requests, those already in flight, arrive in that time. The
-  // room flag is a cycle old, so one more entry is kept for a bind made
-  // meanwhile.
+  // Every busy context keeps one done entry, DROP_RESERVE entries are kept
+  // for drops, and one more covers a bind made while the room flag is a
+  // cycle old. The pipeline grants no sending event while a send-done waits,
+  // so at most LATE_SENDS requests arrive in that time.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) room_r <= 1'b1;
     else room_r <= int'(done_count) + int'(busy_count) + 2 <= BIND_LIMIT;
@@ -277,9 +275,8 @@ module inr_egress
   // ============================================================================
 
   // A final-beat event that matches no context and no bind is remembered per
-  // slot. A send bound to that slot and generation later reads every beat, as
-  // one bound from the pending queue does, so the event's beat is not lost.
-  // An older entry that matches by chance only costs the reads.
+  // slot, and a send later bound to that slot and generation reads every
+  // beat. An older entry that matches by chance only costs the reads.
   logic [SLOTS-1:0] orphan_valid_r;
   gen_t [SLOTS-1:0] orphan_gen_r;
   logic [BANKS-1:0] orphan;
@@ -297,11 +294,9 @@ module inr_egress
     else orphan_r <= orphan;
   end
 
-  // The table is written a cycle after the event, from the event register,
-  // to keep the 512 slot decoders off the event path. A bind in that cycle
-  // clears its slot after the write, as it would have cleared the entry a
-  // cycle earlier, and the lookup checks the registered events beside the
-  // table.
+  // The table is written a cycle late, from the event register, to keep the
+  // 512 slot decoders off the event path. A bind in that cycle clears its
+  // slot after the write, and the lookup also checks the registered events.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       orphan_valid_r <= '0;
@@ -427,8 +422,7 @@ module inr_egress
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Head, then header build with its CRC, then the staged beat that the
-  // first free port takes
+  // Head, header build and staged beat
   assign ctrl_taken = ctrl_staged_valid_r && |ctrl_want;
   assign ctrl_build_move = ctrl_build_valid_r && (!ctrl_staged_valid_r || ctrl_taken);
   assign ctrl_queue_pop = ctrl_queue_valid && (!ctrl_build_valid_r || ctrl_build_move);
@@ -455,7 +449,7 @@ module inr_egress
     end
   end
 
-  // The lowest port that wants the staged packet takes it
+  // Lowest port first
   always_comb begin
     ctrl_grant = '0;
     for (int port = PORTS - 1; port >= 0; port--) begin

@@ -234,9 +234,9 @@ module inr_egress_ctx
   // ============================================================================
 
   // The parent's RESULT can be stored over the partial while a resend waits
-  // or reads back. A beat read after that store holds the result, so the
-  // packet is ended with discard. This is not a poisoned send and must not
-  // abort the operation, so it stays out of the send-done.
+  // or reads back, and a beat read after that ends the packet with discard.
+  // It is not a poisoned send and must not abort the operation, so it stays
+  // out of the send-done.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) stale_r <= 1'b0;
     else if (i_bind_valid) stale_r <= 1'b0;

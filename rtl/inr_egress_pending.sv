@@ -60,11 +60,10 @@ module inr_egress_pending
   // Head prefetch
   // ============================================================================
 
-  // The RAM data are defined only in the cycle after a read, so the head
-  // register takes them then and holds them. A fetch is started only when
-  // the head register will be free by the time the word arrives. A fetch
+  // RAM data are defined only in the cycle after a read, so a fetch starts
+  // only when the head register will be free to take the word then. A fetch
   // never reads the word being written, because the pointers meet only when
-  // the RAM is empty or full, and a push never meets a full queue.
+  // the RAM is empty or full and a push never meets a full queue.
   assign fetch = stored_r != '0 && !fetch_r && (!head_valid_r || i_pop);
 
   always_ff @(posedge i_clk) begin

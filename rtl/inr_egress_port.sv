@@ -130,8 +130,8 @@ module inr_egress_port
 
     // Resends read every beat back, and the only event they could see is the
     // parent's RESULT being stored, whose data must never go up as the
-    // partial. So a resend takes no events and the read-back stored bit
-    // decides.
+    // partial. A resend therefore takes no events and the stored bit of the
+    // read-back decides.
     assign resend = ctx_req[sel].kind == SEND_RESEND;
 
     inr_egress_ctx #(

@@ -118,8 +118,7 @@ module inr_egress_window
   logic [     ENTRY_W-1:0] data_entry;
   logic [     UPPER_W-1:0] data_upper;
 
-  // Lowest beat of the window first: entries at or above the head, then the
-  // ones that wrapped
+  // Lowest beat of the window first, from the head and then past the wrap
   always_comb begin
     logic [WINDOW_BEATS-1:0] above;
     logic [WINDOW_BEATS-1:0] pool;
@@ -209,11 +208,10 @@ module inr_egress_window
   // Beat data
   // ============================================================================
 
-  // The data of an entry are kept at a place that takes the upper entry bits
-  // and, as its low bits, the bank of the beat. Every beat of one place then
-  // comes from one bank, as an event or a read-back response, so a place
-  // needs no select among the banks. The data are one flop vector, because
-  // several banks write in one cycle and a RAM could not take it.
+  // An entry's data are kept at the place given by its upper bits and the
+  // bank of its beat, so every beat of a place comes from one bank and needs
+  // no bank select. The data are one flop vector, because several banks
+  // write in one cycle and a RAM could not take it.
   lanes_t [WINDOW_BEATS-1:0] place_data_r;
   logic   [  BANK_SEL_W-1:0] head_bank;
   logic   [     ENTRY_W-1:0] head_place;

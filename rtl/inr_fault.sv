@@ -49,7 +49,7 @@ module inr_fault
 
   assign room = !queue_full || i_pop;
 
-  // Round robin from the port after the last one served
+  // Round robin over the ingresses
   always_comb begin
     ing_grant = '0;
     ing_index = '0;
@@ -64,9 +64,8 @@ module inr_fault
   end
 
   // The event pipeline has no ready, so it takes the cycle and the ingress
-  // record waits. A record of either source that meets a full queue is taken
-  // and lost, so FAULT_OVERFLOW counts every record that the full queue cost.
-  // Ready is also held low during reset.
+  // record waits. A record that meets a full queue is taken and counted as
+  // lost in FAULT_OVERFLOW, and ready is held low during reset.
   assign o_ing_fault_ready = (i_rst_n && !i_pipe_fault_valid) ? ing_grant : '0;
   assign push              = room && (i_pipe_fault_valid || ing_any);
   assign push_record       = i_pipe_fault_valid ? i_pipe_fault : i_ing_fault[ing_index];

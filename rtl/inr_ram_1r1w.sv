@@ -62,9 +62,9 @@ module inr_ram_1r1w #(
     // Flop array
     // ==========================================================================
 
-    // Port rule, alike for flops and macros: read data is defined only in
-    // the cycle after a read, and a read of the address written in the same
-    // cycle is undefined. Flops happen to give the old contents and hold them.
+    // For flops and macros alike, read data is defined only in the cycle
+    // after a read, and a read of the address written in the same cycle is
+    // undefined. Flops happen to give the old contents and hold them.
     logic [WIDTH-1:0] mem_r[DEPTH];
 
     always_ff @(posedge i_clk) begin

@@ -192,7 +192,7 @@ module inr_retx
   logic       output_free;
   logic       group_first_r;
 
-  // Alternate between the wheels when both have an event
+  // Round robin between the wheels
   assign output_free = !timer_valid_r || i_timer_ready;
   assign slot_grant  = output_free && slot_fire_valid && !(group_fire_valid && group_first_r);
   assign group_grant = output_free && group_fire_valid && !(slot_fire_valid && !group_first_r);

@@ -167,8 +167,8 @@ module inr_retx_wheel
   // ============================================================================
 
   // Armed bits live in flops so that a fire disarms its entry without the
-  // entry RAM write port, which arms own. A re-armed bit selects the deadline
-  // from the re-arm RAM, so a retry never waits for that port either.
+  // entry RAM write port, which belongs to the arms. A re-armed bit selects
+  // the deadline from the re-arm RAM, so a retry never waits for that port.
   always_comb begin
     armed_nxt   = armed_r;
     rearmed_nxt = rearmed_r;

@@ -62,9 +62,11 @@ module inr_slot
   logic      [CANDIDATES-1:0] cand_valid;
   slot_gen_t [CANDIDATES-1:0] cand;
 
+  // Slot operations
   assign alloc = i_op_valid && i_op.alloc;
   assign free  = i_op_valid && i_op.free;
 
+  // Released decisions per ingress
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       released[port] = i_dec_valid[port] && i_dec[port].action != DEC_DROP;
@@ -143,6 +145,8 @@ module inr_slot
 `ifndef SYNTHESIS
   // Checks of slots in the return queue are made by inr_slot_check, which
   // keeps its own copy of the queue, because the queue's RAM holds no slot.
+
+  // Owned slots
   logic [SLOT_COUNT-1:0] owned_r;
 
   always_ff @(posedge i_clk) begin

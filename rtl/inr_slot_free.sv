@@ -23,9 +23,9 @@ module inr_slot_free
     output slot_gen_t [CANDIDATES-1:0] o_cand
 );
 
-  // The ring holds every slot exactly once. Positions from read_r to wait_r
-  // are free, and positions from wait_r to tail_r wait for their delivery
-  // snapshot. The pointers carry one wrap bit.
+  // The ring holds every slot once, and its pointers carry a wrap bit.
+  // Positions from read_r to wait_r are free, and those from wait_r to tail_r
+  // wait for their delivery snapshot.
   localparam int INDEX_W = $clog2(SLOT_COUNT);
   localparam int RING_W = INDEX_W + 1;
   localparam int PREFETCH = CANDIDATES + 3;
@@ -48,6 +48,7 @@ module inr_slot_free
   delivery_t [PORTS-1:0] delivered_r;
   delivery_t [PORTS-1:0] delivered_nxt;
 
+  // Count released and delivered
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       released_nxt[port]  = released_r[port] + delivery_t'(i_released[port]);
@@ -81,6 +82,7 @@ module inr_slot_free
   return_entry_t head;
   return_entry_t push_entry;
 
+  // Push at sweep or free
   assign push = i_sweep | i_free;
   assign push_slot = i_sweep ?
       '{slot: i_sweep_slot, gen: '0}
@@ -88,12 +90,13 @@ module inr_slot_free
   assign push_entry = '{released: released_nxt};
   assign waiting = tail_r != wait_r;
 
-  // Sweep entries are free at once
+  // Sweep entries skip the wait
   always_comb begin
     wait_nxt = wait_r;
     if (i_sweep || advance) wait_nxt = wait_r + 1'b1;
   end
 
+  // Pointer registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_r <= '0;
@@ -115,6 +118,7 @@ module inr_slot_free
   return_entry_t             head_bypass_data_r;
   logic          [PORTS-1:0] reached;
 
+  // Delivery snapshots
   inr_ram_1r1w #(
       .DEPTH(SLOT_COUNT),
       .WIDTH($bits(return_entry_t))
@@ -139,6 +143,7 @@ module inr_slot_free
     head_bypass_data_r <= push_entry;
   end
 
+  // Head with bypass
   assign head = head_bypass_r ? head_bypass_data_r : return_rdata;
 
   // Serial compare, because a snapshot never runs ahead of the delivered count
@@ -152,6 +157,7 @@ module inr_slot_free
     end
   end
 
+  // Head leaves once reached
   assign advance = waiting && (&reached);
 
   // ============================================================================
@@ -166,6 +172,7 @@ module inr_slot_free
   prefetch_count_t                prefetch_count_nxt;
   prefetch_count_t                kept;
 
+  // Ring of slots
   inr_ram_1r1w #(
       .DEPTH(SLOT_COUNT),
       .WIDTH($bits(slot_gen_t))
@@ -179,10 +186,12 @@ module inr_slot_free
       .i_wr_data(push_slot)
   );
 
+  // Read ahead while room
   assign kept = prefetch_count_r - prefetch_count_t'(i_alloc);
   assign issue = read_r != wait_r
       && (kept + prefetch_count_t'(read_pending_r)) < prefetch_count_t'(PREFETCH);
 
+  // Shift and fill
   always_comb begin
     prefetch_nxt = prefetch_r;
     if (i_alloc) begin
@@ -194,6 +203,7 @@ module inr_slot_free
     prefetch_count_nxt = kept + prefetch_count_t'(read_pending_r);
   end
 
+  // Prefetch registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_pending_r   <= 1'b0;
@@ -205,7 +215,7 @@ module inr_slot_free
     prefetch_r <= prefetch_nxt;
   end
 
-  // Candidates skip the allocation applied in this cycle
+  // Skip this cycle's allocation
   always_comb begin
     for (int index = 0; index < CANDIDATES; index++) begin
       o_cand_valid[index] = prefetch_count_t'(index) + prefetch_count_t'(i_alloc)
@@ -248,6 +258,7 @@ module inr_slot_free
       push |-> RING_W'(tail_r - read_r) + RING_W'(prefetch_count_r) + RING_W'(read_pending_r)
       < RING_W'(SLOT_COUNT));
 
+  // Outstanding per ingress
   delivery_t [PORTS-1:0] outstanding;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port_assert

@@ -39,6 +39,7 @@ module inr_slot_owner
   typedef logic [WORD_INDEX_W-1:0] word_index_t;
   typedef logic [BIT_INDEX_W-1:0] bit_index_t;
 
+  // Owner of a slot
   typedef struct packed {
     group_t group;
     seq_t   seq;
@@ -61,11 +62,9 @@ module inr_slot_owner
   // Poison pending bits
   // ============================================================================
 
-  // A poison event of the slot's generation sets the slot's pending bit, and
-  // events of one slot merge. An event of another generation is dropped here,
-  // because the pipeline would ignore it, and the free of a slot clears its
-  // bit for the same reason. A pending bit therefore always stands for the
-  // generation in slot_gen_r.
+  // Only a poison event of the slot's current generation sets its pending bit,
+  // and a free clears it. Other generations are dropped because the pipeline
+  // would ignore them.
   logic      [     BANKS-1:0] poison_valid_r;
   slot_evt_t [     BANKS-1:0] poison_r;
   logic      [     BANKS-1:0] poison_current;
@@ -75,12 +74,14 @@ module inr_slot_owner
   logic      [SLOT_COUNT-1:0] pending_clear;
   logic      [     WORDS-1:0] summary_r;
 
+  // Poison input register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) poison_valid_r <= '0;
     else poison_valid_r <= i_poison_valid;
     poison_r <= i_poison;
   end
 
+  // Set and merge
   always_comb begin
     pending_set = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -109,7 +110,7 @@ module inr_slot_owner
   // Poison drain
   // ============================================================================
 
-  // Word pick, round robin over the words with a pending bit
+  // Round robin word pick
   word_index_t             word_r;
   word_index_t             word_nxt;
   logic        [WORDS-1:0] word_after_r;
@@ -132,6 +133,7 @@ module inr_slot_owner
     end
   end
 
+  // Word pointer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_r       <= '0;
@@ -144,10 +146,10 @@ module inr_slot_owner
 
   // First pending bit of the picked word. The word was picked a cycle ago,
   // so it can have emptied since, which only costs a cycle.
-  logic      [ WORD-1:0] word_bits;
-  gen_t      [ WORD-1:0] word_gens;
-  logic      [ WORD-1:0] bit_first;
-  logic      [ WORD-1:0] bit_lower;
+  logic       [WORD-1:0] word_bits;
+  gen_t       [WORD-1:0] word_gens;
+  logic       [WORD-1:0] bit_first;
+  logic       [WORD-1:0] bit_lower;
   bit_index_t            bit_index;
   gen_t                  drain_gen;
   logic                  drain;
@@ -155,6 +157,7 @@ module inr_slot_owner
   logic                  poison_pop;
   slot_evt_t             poison_head;
 
+  // Bits of the picked word
   assign word_bits = pending_r[word_r*WORD+:WORD];
   assign word_gens = slot_gen_r[word_r*WORD+:WORD];
 
@@ -171,6 +174,7 @@ module inr_slot_owner
     end
   end
 
+  // Drain and clear
   assign drain = (|word_bits) && (!poison_head_valid || poison_pop);
 
   always_comb begin
@@ -179,6 +183,7 @@ module inr_slot_owner
     if (i_free) pending_clear[i_free_slot.slot] = 1'b1;
   end
 
+  // Poison head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       poison_head_valid <= 1'b0;
@@ -210,12 +215,11 @@ module inr_slot_owner
   slot_evt_t               lookup_evt_r;
   logic                    move;
 
+  // Truncations and poison head
   assign request    = {poison_head_valid, i_trunc_valid} & {SOURCES{i_enable}};
   assign source_evt = {poison_head, i_trunc};
 
-  // Round robin from the source after the last grant. after_r marks the
-  // sources past it, so the pick is a find-first over the masked requests
-  // and then over all of them.
+  // Source round robin
   assign masked     = request & after_r;
   assign candidates = (|masked) ? masked : request;
 
@@ -231,12 +235,14 @@ module inr_slot_owner
     end
   end
 
+  // Lookup handshake
   assign move          = lookup_valid_r && (!o_evt_valid || i_evt_ready);
   assign issue         = (|request) && (!lookup_valid_r || move);
   assign grant         = issue ? first : '0;
   assign o_trunc_ready = grant[PORTS-1:0];
   assign poison_pop    = grant[PORTS];
 
+  // Lookup register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       after_r        <= '1;
@@ -263,6 +269,7 @@ module inr_slot_owner
   logic   owner_held;
   owner_t owner;
 
+  // Sweep or allocation write
   assign owner_write      = i_sweep || i_alloc;
   assign owner_write_slot = i_sweep ? i_sweep_slot : i_alloc_slot;
 
@@ -284,12 +291,9 @@ module inr_slot_owner
       .i_wr_data(owner_write_data)
   );
 
-  // An allocation of the slot in the lookup cycle gives its new owner, because
-  // the RAM read of that row is undefined. A lookup that waits for the output
-  // keeps its owner in owner_hold_r, because the RAM output is defined only in
-  // the cycle after the read. The one register serves both: a lookup cycle
-  // loads it with the owner being written, and every other cycle with the
-  // owner on the output.
+  // owner_hold_r takes the row being written when a lookup reads it, because
+  // that RAM read is undefined. In every other cycle it keeps the RAM output,
+  // which is valid only in the cycle after the read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owner_fresh_r  <= 1'b0;
@@ -323,6 +327,7 @@ module inr_slot_owner
   // ============================================================================
 
 `ifndef SYNTHESIS
+  // Summary reference
   function automatic logic [WORDS-1:0] summary_of(input logic [SLOT_COUNT-1:0] bits);
     logic [WORDS-1:0] summary;
     for (int word = 0; word < WORDS; word++) summary[word] = |bits[word*WORD+:WORD];
@@ -339,19 +344,24 @@ module inr_slot_owner
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_trunc_ready & ~i_trunc_valid) == '0);
 
   a_summary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ##1 summary_r == summary_of($past(pending_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 summary_r == summary_of(
+      $past(pending_r)
+  ));
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_poison_assert
     a_poison_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         poison_current[bank] && !(i_free && i_free_slot.slot == poison_r[bank].slot)
-        |=> pending_r[$past(poison_r[bank].slot)] || poison_head_valid);
+        |=> pending_r[$past(
+        poison_r[bank].slot
+    )] || poison_head_valid);
   end
 
   a_drain_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain |-> pending_r[{word_r, bit_index}] && $onehot(bit_first));
+      drain |-> pending_r[{word_r, bit_index}] && $onehot(
+      bit_first
+  ));
 
   c_poison_merge :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(pending_set & pending_r));

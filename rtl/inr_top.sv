@@ -115,6 +115,7 @@ module inr_top
   assign rx_tdata     = {i_rx3_tdata, i_rx2_tdata, i_rx1_tdata, i_rx0_tdata};
   assign rx_tkeep     = {i_rx3_tkeep, i_rx2_tkeep, i_rx1_tkeep, i_rx0_tkeep};
   assign rx_tlast     = {i_rx3_tlast, i_rx2_tlast, i_rx1_tlast, i_rx0_tlast};
+
   // The units register their handshakes, so the first cycle of a reset would
   // still show the values from before it. Gating with the reset input keeps
   // every port closed in each cycle of reset.

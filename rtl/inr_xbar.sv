@@ -90,7 +90,7 @@ module inr_xbar
     logic               out_space;
     beat_t              selected;
 
-    // Round robin from the port after the last winner
+    // Round robin over the ports
     always_comb begin
       winner = '0;
       any    = 1'b0;
