@@ -3,12 +3,14 @@
 # ==============================================================================
 
 import random
+from itertools import product
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from bank_model import OP_MAX, OP_SUM, PAIR_BITS, RDRSP, unpack, unpack_lanes
-from test_bank import TIMEOUT_US, BankEnv, exact_lanes, int_lanes, make_beat, value, words_of
+from bank_model import LANES, OP_MAX, OP_SUM, PAIR_BITS, RDRSP, unpack, unpack_lanes
+from test_bank import (TIMEOUT_US, BankEnv, exact_lanes, int_lanes, make_beat, response_tuple,
+                       state_tuple, value, words_of)
 
 # Cycles from the handshake to the issue stage, and from issue to write
 READ_ISSUE = 1
@@ -98,6 +100,74 @@ async def test_read_back_meets_merge_write(dut):
         want = (state.data, state.final, state.poison, state.flags)
         assert got == want, f"word {beat}: read-back returned {got[1:]}, expected {want[1:]}"
     assert len(monitor.hits) == len(cases), f"bypass in cycles {monitor.hits}"
+
+
+# Read-back issue cycles swept around the first write of a word
+FIRST_WRITE_OFFSETS = range(-3, 4)
+
+
+def clear_answer():
+    """Answer to a read-back of a word with its valid bit clear."""
+    # A read-back names no operator, so the clear word answers with zero
+    # data, as the environment's response check takes it
+    return ([0] * LANES, 0, 0, 0, 0)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_back_meets_first_write(dut):
+    """A read-back that meets the first write of a word since a free returns the clear word."""
+    env, monitor = await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    slot = 74
+    beats = words_of(slot)
+    meeting = MERGE_ISSUE + WRITE_AGE - READ_ISSUE
+    gen = 0
+    cases = []
+
+    sweep = product(FIRST_WRITE_OFFSETS, [(OP_SUM, 0), (OP_MAX, 1)], (1, 2))
+    for index, (offset, (op, is_int), children) in enumerate(sweep):
+        beat = beats[index % len(beats)]
+        key = (slot, beat)
+
+        def lanes():
+            return int_lanes(rng) if is_int else exact_lanes(rng)
+
+        # Old word of the previous generation left in the RAM
+        env.send(make_beat(slot, gen, beat, op, is_int, lanes(), 1))
+        await env.drain(extra=20)
+        gen = (gen + 1) & 0xF
+        await env.free(slot, gen)
+        await env.wait_cycles(2)
+        assert key not in env.model.words, f"word {beat} not clear after the free"
+
+        # First merge since the free, with the read-back issued offset
+        # cycles from its write
+        states = []
+        env.on_accept = lambda item, cycle: states.append(env.model.words[key].copy())
+        env.send(make_beat(slot, gen, beat, op, is_int, lanes(), children))
+        env.read(slot, beat, tag=index % 8, gap=meeting + offset)
+        await env.drain(extra=20)
+        env.on_accept = None
+        cases.append((beat, offset, env.accept_cycles[-1], env.rd_cycles[-1], states[0]))
+
+    env.finish()
+    meetings = 0
+    for beat, offset, accepted, taken, state in cases:
+        name = f"word {beat}, read-back {offset:+d} from the first write"
+        assert taken - accepted == meeting + offset, \
+            f"{name}: read-back taken {taken - accepted} cycles after the merge"
+        if offset == 0:
+            assert taken + READ_ISSUE in monitor.hits, f"{name}: no bypass in the issue cycle"
+            meetings += 1
+        rsp = response_at(monitor, taken + RSP_LATENCY)
+        assert rsp is not None, f"{name}: no response"
+        want = clear_answer() if offset <= 0 else state_tuple(state)
+        got = response_tuple(rsp)
+        assert got == want, f"{name}: read-back returned {got[1:]} lane 0 {got[0][0]:#010x}, " \
+            f"expected {want[1:]} lane 0 {want[0][0]:#010x}"
+    assert len(monitor.hits) == meetings, f"bypass in cycles {monitor.hits}"
+    dut._log.info(f"{len(cases)} read-backs at offsets {list(FIRST_WRITE_OFFSETS)}, "
+                  f"{meetings} met the first write")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

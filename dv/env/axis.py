@@ -6,13 +6,12 @@ from collections import deque
 
 from model import BEAT_BYTES, Beat, EgressPacket, Frame
 
-MULTICAST_BIT = 64
-DISCARD_BIT   = 65
+DISCARD_BIT    = 65
 TUSER_CONSTANT = (1 << DISCARD_BIT) - 1
 
 
 class Pattern:
-    """Random on/off pattern: each cycle is on with the given probability."""
+    """Random on/off pattern, on in each cycle with the given probability."""
 
     def __init__(self, rng, on_probability: float = 1.0):
         self.rng = rng

@@ -145,8 +145,12 @@ class Inr:
         while True:
             await self.edge
             self.cycle += 1
-            for sink in self.sinks:
-                sink.sample(self.cycle)
+
+            # A netlist's outputs are unknown until the first edge in reset,
+            # and no port takes a transfer while i_rst_n is low
+            if int(self.dut.i_rst_n.value):
+                for sink in self.sinks:
+                    sink.sample(self.cycle)
             for source in self.sources:
                 source.sample(self.cycle)
             for hook in list(self.cycle_hooks):
@@ -613,7 +617,7 @@ class Inr:
         return problems
 
     async def finish(self, drain: int = 10_000, quiet: int = 300):
-        """End of test: every packet, fault record and counter as the model says."""
+        """Check at the end of a test that every packet, fault record and counter is as the model says."""
         await self.wait_idle(drain)
         await self.cycles(quiet)
         self.model.advance(self.cycle)

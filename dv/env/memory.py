@@ -13,30 +13,30 @@ same cycle loses the flip, so inject only into words with no op in flight.
 # Word layout
 # ==============================================================================
 
-BANKS = 4
+BANKS          = 4
 WORDS_PER_SLOT = 8
-PAIRS = 16
-PAIR_BITS = 72
+PAIRS          = 16
+PAIR_BITS      = 72
 PAIR_DATA_BITS = 64
-META_LSB = PAIRS * PAIR_BITS
-WORD_BITS = 1172
+META_LSB       = PAIRS * PAIR_BITS
+WORD_BITS      = 1172
 
 # Metadata fields as (offset from META_LSB, width)
 META_FIELDS = {
-    "count": (0, 7),
-    "flags": (7, 4),
+    "count":  (0, 7),
+    "flags":  (7, 4),
     "poison": (11, 1),
-    "final": (12, 1),
+    "final":  (12, 1),
     "stored": (13, 1),
-    "check": (14, 6),
+    "check":  (14, 6),
 }
 
 # ==============================================================================
 # Macro tiling of the words
 # ==============================================================================
 
-MACRO_ROWS = 128
-MACRO_BITS = 64
+MACRO_ROWS  = 128
+MACRO_BITS  = 64
 MACRO_BLOCK = "g_128x64"
 
 

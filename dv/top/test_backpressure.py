@@ -27,7 +27,7 @@ RESENDS_LOST   = (75, 78)
 
 
 def root_children(index: int) -> list:
-    """Two children per group on neighbouring slices, so every egress port is used."""
+    """Two children per group on neighboring slices, so every egress port is used."""
     return [16 * (index % SLICES) + index, 16 * ((index + 1) % SLICES) + 8 + index]
 
 

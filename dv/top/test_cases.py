@@ -14,8 +14,8 @@ from model import (GROUP_VISIT_PERIOD, Counter, Direction, FaultKind,
 CASES = Path(__file__).resolve().parent.parent / "tests" / "cases"
 
 # Group of every case
-GID    = 17
-PARENT = 63
+GID     = 17
+PARENT  = 63
 TIMEOUT = 1024
 
 # Cycles for a one-beat packet to cross the engine
@@ -225,8 +225,8 @@ async def send_done_after_release(case: Case):
 # cycles apart at the ingress ports. Each ingress adds the same latency to the
 # event pipeline, so the spacing at its input is the same unless two headers
 # meet at its arbiter in one cycle, which no case asks for. Slot numbers are
-# not visible at the ports, so "distinct slots" is checked through the partials:
-# each carries exactly its own children's data.
+# not visible at the ports, so "distinct slots" is checked through the partials,
+# each of which must carry only its own children's data.
 
 
 def pipe_case(steps, then=(), duplicates=None, window_nacks=None, up_before=()):

@@ -644,9 +644,7 @@ async def test_decision_timed_cells(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_decision_cells_mixed(dut):
-    """Random cells on separate groups, their decision packets fired within four cycles.
-    Every other round sends each decision packet twice, so that the copy meets
-    the effect of the first in its own group."""
+    """Random cells on separate groups fired within four cycles, each packet sent twice every other round."""
     inr = Inr(dut)
     await inr.start()
     table = Table(inr, MIXED_SEED, first_gid=500)

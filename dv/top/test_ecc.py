@@ -176,7 +176,7 @@ async def test_ecc_double_bit_last_merge(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_ecc_poisoned_retain(dut):
-    """A double-bit error in a retained result: the replay that finds it is discarded, later duplicates get ABORT."""
+    """A double-bit error in a retained result discards the replay that finds it, and later duplicates get ABORT."""
     inr = await started(dut)
     rng = inr.np_rng
     ports = [4, 20]
@@ -211,7 +211,7 @@ async def test_ecc_poisoned_retain(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_ecc_poison_burst(dut):
-    """Uncorrectable words in four banks of eight open slots, met together: every operation aborts."""
+    """Uncorrectable words in four banks of eight open slots, met together, abort every operation."""
     inr = await started(dut)
     rng = inr.np_rng
     operations = 8

@@ -335,7 +335,7 @@ async def test_flags_fp8_saturation(dut):
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_flags_poisoned_beat(dut):
-    """A double-bit error in the beat that raised the flags: the replay is discarded with the multicast's flags."""
+    """A double-bit error in the beat that raised the flags discards its replay, which keeps the multicast's flags."""
     inr = await started(dut)
     rng = inr.np_rng
     for index, dtype in enumerate(NARROW_TYPES):
@@ -397,7 +397,7 @@ def past_count_cases():
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_flags_past_count(dut):
-    """Counts that end inside a beat, with bytes past the count that would raise every flag: they raise none."""
+    """Counts that end inside a beat, whose bytes past the count would raise flags that the result must not carry."""
     inr = await started(dut)
     rng = inr.np_rng
     names = {Operator.SUM: "sum", Operator.MIN: "min", Operator.MAX: "max"}

@@ -487,7 +487,7 @@ async def test_flag_replay_resend(dut):
     for index, dtype in enumerate(NARROW_TYPES):
         kinds = kinds_of(dtype)
 
-        # Root: replays that wait for a send context read the slot back
+        # Root replays read back while waiting for a context
         gid = 680 + index
         ports = spread_ports(index)
         await inr.group_create(gid=gid, children=mask_of(ports), root=True, dtype=dtype.name.lower(), quota=8)
@@ -512,7 +512,7 @@ async def test_flag_replay_resend(dut):
                 replay = await nth_packet(inr, Opcode.RESULT, gid, seq, 0, port=port)
                 check_down(replay, final, f"{dtype.name} seq {seq} replay to {port}")
 
-        # Below the root: the partial and its resends carry no flags, the RESULT's flags come down
+        # Below the root the partial and its resends carry no flags, and the RESULT's flags come down
         gid = 690 + index
         ports = spread_ports(index + 2)
         await inr.group_create(gid=gid, children=mask_of(ports), parent_port=PARENT, root=False,

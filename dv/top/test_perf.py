@@ -17,6 +17,11 @@ GROUPS            = 16
 RANDOM_OFFSET     = 64
 
 
+# ------------------------------------------------------------------------------
+# Offered load
+# ------------------------------------------------------------------------------
+
+
 def figure(name: str, value):
     print(f"FIGURE {name} {value}", flush=True)
 
@@ -103,6 +108,11 @@ class Load:
         return payload_bits(self.transfers, start, end) / (end - start)
 
 
+# ------------------------------------------------------------------------------
+# Throughput
+# ------------------------------------------------------------------------------
+
+
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_throughput(dut):
     """At the root, 4 KiB FP32 contributions in lockstep and at random, then 2 KiB BF16 ones at random."""
@@ -125,7 +135,7 @@ async def test_throughput(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_throughput_nonroot(dut):
-    """The same load at a node that is not the root, with the parent answering at once."""
+    """FP32 throughput of the same load at a node that is not the root, with the parent answering at once."""
     inr = Inr(dut, watchdog=1_000_000)
     await inr.start()
     load = Load(inr, first_gid=700, root=False, lockstep=False)
@@ -134,9 +144,14 @@ async def test_throughput_nonroot(dut):
     figure("throughput_fp32_nonroot", round(value))
 
 
+# ------------------------------------------------------------------------------
+# Latency
+# ------------------------------------------------------------------------------
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_latency(dut):
-    """Completing contribution's first beat to the first upstream beat."""
+    """Cycles from the completing contribution's first beat to the first upstream beat."""
     inr = Inr(dut)
     await inr.start()
     await inr.group_create(gid=900, children=mask_of([0, 16]), parent_port=63, root=False, quota=8, rank=1)

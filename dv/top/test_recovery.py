@@ -198,7 +198,7 @@ async def test_resend_crosses_result(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_resend_waits_for_result(dut):
-    """Upward resends held at the egress while the parent's RESULT is stored: the partial or a discard."""
+    """Upward resends held at the egress while the parent's RESULT is stored carry the partial or end discarded."""
     timeout = 4096
     inr = await started(dut, timeout=timeout)
     rng = inr.np_rng
@@ -377,7 +377,7 @@ async def test_parent_retx_every_state(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_retry_budget(dut):
-    """RETRIES 0, 1 and 2: the shared budget, and the abort deadline that follows it."""
+    """The shared retry budget at RETRIES 0, 1 and 2, and the abort deadline that follows it."""
     timeout = 1024
     inr = await started(dut, timeout=timeout, retries=0)
     data = np.ones(4, np.int32)

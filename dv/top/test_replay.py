@@ -109,7 +109,7 @@ async def stalled_burst(inr: Inr, sends: list, action: str, stall: int, while_st
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_replay_burst_stalled(dut):
-    """Duplicates to two retained results with every egress stalled: every replay waits and is sent."""
+    """Replays of duplicates to two retained results wait while every egress is stalled, then are all sent."""
     inr = await started(dut)
     rng = inr.np_rng
 
@@ -223,7 +223,7 @@ async def test_replay_burst_busy_ports(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_resend_burst_stalled(dut):
-    """Retransmit requests from the parent with every egress stalled: every upward resend waits and is sent."""
+    """Upward resends for the parent's retransmit requests wait while every egress is stalled, then are all sent."""
     inr = await started(dut)
     rng = inr.np_rng
     parent = 63
@@ -265,7 +265,7 @@ async def test_resend_burst_stalled(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_replay_waiting_limit(dut):
-    """Eighty duplicates with every egress stalled: the first wait, those past the limit are dropped."""
+    """Eighty duplicates with every egress stalled, where the first replays wait and those past the limit are dropped."""
     inr = await started(dut)
     rng = inr.np_rng
     ports = [16 * slice_index + offset for slice_index in range(4) for offset in range(10)]
@@ -336,7 +336,7 @@ async def test_replay_waiting_limit(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_replay_waits_on_poisoned_result(dut):
-    """A double-bit error in a retained result while its replay waits: the replay is discarded."""
+    """A double-bit error in a retained result while its replay waits discards the replay."""
     inr = await started(dut)
     rng = inr.np_rng
     ports = [4, 20]

@@ -14,6 +14,11 @@ OKAY   = 0
 SLVERR = 2
 
 
+# ------------------------------------------------------------------------------
+# Port watch and traffic
+# ------------------------------------------------------------------------------
+
+
 class PortWatch:
     """Checks the ports against the reset table of the specification each cycle."""
 
@@ -34,7 +39,7 @@ class PortWatch:
         inr.cycle_hooks.append(self)
 
     def sweep(self, release: int):
-        """Reset ended at the edge of cycle release, the sweep follows."""
+        """Watch the sweep after a reset that ended at the edge of cycle release."""
         self.phase = "sweep"
         self.release = release
 
@@ -91,6 +96,11 @@ async def create_groups(inr):
     return gids
 
 
+# ------------------------------------------------------------------------------
+# Reset in mid-traffic
+# ------------------------------------------------------------------------------
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_reset_mid_traffic(dut):
     """Reset while all ingresses and egresses are busy, then full operation again."""
@@ -134,6 +144,11 @@ async def test_reset_mid_traffic(dut):
     assert not watch.problems, "; ".join(watch.problems)
     assert watch.reset_cycles and watch.offered == watch.reset_cycles, \
         f"transfers offered in {watch.offered} of {watch.reset_cycles} reset cycles"
+
+
+# ------------------------------------------------------------------------------
+# First cycle after reset
+# ------------------------------------------------------------------------------
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -181,7 +196,7 @@ async def test_access_after_reset(dut):
     for source in inr.sources:
         source.idle()
 
-    # The first edge in reset is covered by the mid-traffic test
+    # The mid-traffic test watches the first edge in reset
     await inr.edge
     watch.phase = "reset"
     inr.model.reset()
@@ -257,6 +272,11 @@ async def test_access_after_reset(dut):
         inr.log.error(problem)
     await inr.finish()
     assert not problems, "; ".join(problems)
+
+
+# ------------------------------------------------------------------------------
+# Responses held across reset
+# ------------------------------------------------------------------------------
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

@@ -60,7 +60,7 @@ async def test_root_reduction(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_nonroot_reduction(dut):
-    """The same with the parent played by the testbench."""
+    """FP32 and INT32 sum, min and max below the root, with the parent played by the testbench."""
     await reduction_groups(dut, root=False)
 
 
@@ -401,7 +401,7 @@ async def test_length_errors_multibeat(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_truncated_and_overlength(dut):
-    """Truncated packets abort their operation, excess bytes are ignored."""
+    """Truncated packets abort their operation and excess bytes are ignored."""
     inr = await started(dut)
     rng = inr.np_rng
 
