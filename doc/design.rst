@@ -10,21 +10,21 @@ Structure
 The engine is split into the units listed in the following table. Every unit
 is one module with its own submodules, and inr_top connects them by name.
 
-================  =====  ==============================================================
+================  =====  ==================================================================
 Unit              Count  Role
-================  =====  ==============================================================
+================  =====  ==================================================================
 inr_ingress       4      Header parse and checks, payload queue, realignment, widening
 inr_xbar          1      4x4 beat crossbar into the banks
 inr_bank          4      Accumulator memory, SECDED, read-modify-write pipeline
-inr_alu           4      32-lane merge beside each bank, and the narrowing lanes
-inr_egress        1      Send contexts, cut-through, read-back, control packets
+inr_alu           4      32-lane merge and its narrowing flags, beside each bank
+inr_egress        1      Send contexts, cut-through, read-back, narrowing, control packets
 inr_ctx           1      Front of the event pipeline and the group context table
 inr_slot          1      Free list, generations, slot return, owner lookup
 inr_track         1      Slot track table, decisions and outputs of the pipeline
 inr_retx          1      Slot and group deadline wheels
 inr_fault         1      Fault queue, counters and interrupt
 inr_csr           1      AXI4-Lite register file and group commands
-================  =====  ==============================================================
+================  =====  ==================================================================
 
 All RAMs are instances of ``inr_ram_1r1w``, a two-port wrapper with a
 registered read. Its rule is the same whether it is built from flops or from
@@ -131,7 +131,9 @@ Both clear the 2.72 beats per cycle that the throughput target needs. One
 queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
 same bench, about 5% more, for four times the queue registers, and was
 dropped. The crossbar synthesizes to 99,748 cells, with 805.8 ps of setup
-slack at the slow corner before placement (make synth UNIT=inr_xbar).
+slack at the slow corner before placement (make synth UNIT=inr_xbar). This
+was measured with two-entry port queues, before the flow settings cut them to
+one entry for layout.
 
 Bank
 ====
@@ -163,8 +165,10 @@ last column are pad.
 
 Beat-valid bits (one flop per word) and the generation of every slot are kept
 in flops. A free clears the slot's eight valid bits in each bank and loads
-the new generation one cycle after ``i_free``. A read of a word whose valid
-bit is clear yields the operator's identity, count 0 and no flags.
+the new generation one cycle after ``i_free``. A merge into a word whose
+valid bit is clear takes the operator's identity, count 0 and no flags. A
+read-back of such a word returns zero data, count 0 and no flags, because a
+read-back request carries no operator.
 
 The flags field holds the OR of the exception flags of every merge into the
 word. The merge whose count reaches the child count, and so makes the word
@@ -183,11 +187,13 @@ table.
 =====  ===================  =======================================================
 Stage  Name                 Work
 =====  ===================  =======================================================
-0      Port                 Handshake, generation check at entry
-1      Compare              Word address and generation against every op in flight
-                            and every collision-queue entry
-2      Priority             Youngest match, queue or issue
-3      Issue                RAM read, or forward from the ALU output
+0      Port                 Handshake, beat buffer write
+1      Compare              Generation check at entry, and word address and
+                            generation against the beat in stage 2, the ops in
+                            stages 3 to 11 and the collision queue
+2      Priority             Youngest match, drop of a stale or empty beat, queue or
+                            issue
+3      Issue                RAM read, none for a forwarded op or a store
 4      Macro output         Registered read data
 5      Syndrome             SECDED syndromes of 16 pairs and the metadata
 6      Correct              Correction, identity for clear words, ALU operands
@@ -203,16 +209,19 @@ and raises its final-beat event 14 cycles after it. The generation check for
 the write is made as the op enters stage 13, against every free up to the one
 that takes effect on the write cycle, and its result is registered. An op is
 therefore dropped, and counted in STALE_BEATS, when ``i_free`` of its slot is
-asserted at least one cycle before its write. The bank's error and stale
-counts reach the fault counters one cycle after the write. A beat that matches
-an op in flight waits in the collision queue (16 entries of control, with the
-beat data in a 24-entry RAM) and issues exactly one ALU pass behind its
-predecessor, taking the predecessor's result from the ALU output instead of
-the RAM. If it cannot reach the priority stage in time it reads the word again
-once the predecessor has written. The forward path runs from the ALU output
-registers into the ALU's first stage without a register of its own, because
-one more cycle would stretch a word's merge loop to six cycles and break the
-lockstep rate.
+asserted at least one cycle before its write. The bank's error counts reach
+the fault counters one cycle after the write. A stale count leaves one cycle
+after its drop, at entry or at the write, and waits in a backlog when two
+drops meet in a cycle. A beat that matches an op in flight issues exactly one
+ALU pass behind its predecessor, taking the predecessor's result from the ALU
+output instead of the RAM. It waits for that cycle in the collision queue (16
+entries of control, with the beat data in a 24-entry RAM), or issues from the
+priority stage if the cycle has come. If it reaches the priority stage too
+late, or loses its cycle there to a read-back or a merge turn, it reads the
+word again once the predecessor has written. The forward path runs from the
+ALU output registers into the ALU's first stage without a register of its
+own, because one more cycle would stretch a word's merge loop to six cycles
+and break the lockstep rate.
 
 The new metadata of a word is formed from the ALU output registers and
 loaded into the write stage. ``inr_alu`` registers the narrowing flags of its
@@ -240,12 +249,14 @@ generation and beat are a second rank behind the poison registers. Its flags,
 poison and data are read from ``ram_bypass_word_r``, which holds the word
 written in the previous cycle, so the event needs no register of its own over
 the 1,024 data bits (assertion a_final_fields). The slot bits of the
-write-stage record load only the RAM write address. An ``i_free`` asserted
-in the write cycle drops neither the write nor the event.
+write-stage record load only the RAM write address and the compare that puts
+a read-back at the issue stage in shadow. An ``i_free`` asserted in the write
+cycle drops neither the write nor the event.
 
 The bank bench drives the lockstep pattern, four beats per word on
-consecutive cycles, at full rate. It measured 512 beats in 512 cycles with
-the collision queue at most 6 of 16 entries full (make test BENCH=bank).
+consecutive cycles, at full rate. It measured 512 beats in 512 cycles (make
+test BENCH=bank). The second, third and fourth beats of a word then wait 4, 8
+and 12 cycles in the collision queue, so it holds six of its 16 entries.
 
 The synthesized bank is timed at the slow corner with a 1,739 ps clock,
 before placement and with ideal clocks, after the resizer has buffered
@@ -270,9 +281,9 @@ reduced size removed from the flow settings, before the narrowing flags, the
 RAM bypass and the merge turn were added, so it lacks the 1,172 flops of the
 bypass register. Both use the flow's area
 script. At 512 slots the issue-stage address drives 4,096 beat-valid flops,
-512 generations, the collision compare and 631 macros. Its paths keep at
-least 829.7 ps of slack after buffering, but wire load is not included, so
-their margin after placement is not known.
+512 generations, the collision compare and the 608 word macros. Its
+paths keep at least 829.7 ps of slack after buffering, but wire load is not
+included, so their margin after placement is not known.
 
 Read-back and errors
 --------------------
@@ -303,7 +314,7 @@ of the same word is in flight, the read-back returns corrected data without
 counting or repairing, because the op will write the word. A merge that
 reads the word after the read-back and before its write-back finds the same
 error, so the read-back is then put in shadow in the same way and the error
-is counted once, by the merge (test_merge_behind_scrub).
+is counted once, by the merge (bank::test_merge_behind_scrub).
 
 A double-bit error in the metadata makes the word read as final, stored,
 poisoned and count 0, so every later merge raises a poisoned final-beat event
@@ -335,36 +346,39 @@ cycle in ``ram_bypass_word_r`` and replaces the read data, selected by
 =================================================  =======================================  ==================
 Read at the issue stage                            Result                                   Cover property
 =================================================  =======================================  ==================
-Read-back of a word that an op writes              The word as written                      c_bypass_read_back
+Read-back of a word that an op writes              The word as written, or zero data with   c_bypass_read_back
+                                                   count 0 if the write is the first since
+                                                   the slot was freed
 Merge into a word that a read-back writes back     Merge into the repaired word, with no    c_bypass_merge
 after an error                                     second error count
 =================================================  =======================================  ==================
 
-The bank bench drives both cases in test_read_back_meets_merge_write and
-test_merge_meets_scrub_write and checks that ``ram_bypass`` was asserted in
-the issue cycle.
+The bank bench drives both cases in bank::test_read_back_meets_merge_write,
+bank::test_read_back_meets_first_write and bank::test_merge_meets_scrub_write and checks that ``ram_bypass`` was
+asserted in the issue cycle.
 
 ALU
 ===
 
 Each lane of ``inr_alu`` computes FP32 sum, min and max and INT32 sum, min and
 max with a fixed latency of five cycles. The FP32 adder stages are: unpack and
-magnitude compare, swap, alignment shift, add (with the exact difference and
-its leading-zero count computed in parallel for exponent distances of 0 and
-1), and normalize and round, where three framings of the sum are rounded in
-parallel. Overflow also raises inexact. Invalid is raised only for a
-signalling NaN input or infinity minus infinity. INT32 operations and stores
-raise no flags. The flags of an operation are the OR over its 32 lanes.
+magnitude compare, swap, alignment shift (with the exact difference of a
+subtraction at exponent distance 0 or 1 beside it), add (with the leading-zero
+count of that difference in parallel), and normalize and round, where three
+framings of the sum are rounded in parallel. Overflow also raises inexact.
+Invalid is raised only for a signalling NaN input or infinity minus infinity.
+INT32 operations and stores raise no flags. The flags of an operation are the
+OR over its 32 lanes.
 
-``inr_alu_narrow`` narrows FP32 lanes to BF16, FP16, E4M3 or E5M2 with round
-to nearest even in two cycles. A narrow result is right-aligned in its lane.
-The canonical NaNs are 0x7FC0 (BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E
-(E5M2). A finite FP8 value beyond the format's range saturates with the
-saturated and inexact flags, and an infinity narrowed to E4M3 gives 448 with
-the saturated flag. A lane checks the range from the exponent and the leading
-fraction bits of its input, and takes the sticky bit as an OR under a mask of
-the shift, so a lane whose data output is left open synthesizes to the logic
-of its flags alone.
+``inr_alu_narrow``, which the egress places ahead of packing, narrows FP32
+lanes to BF16, FP16, E4M3 or E5M2 with round to nearest even in two cycles. A
+narrow result is right-aligned in its lane. The canonical NaNs are 0x7FC0
+(BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E (E5M2). A finite FP8 value beyond
+the format's range saturates with the saturated and inexact flags, and an
+infinity narrowed to E4M3 gives 448 with the saturated flag. A lane checks the
+range from the exponent and the leading fraction bits of its input, and takes
+the sticky bit as an OR under a mask of the shift, so a lane whose data output
+is left open synthesizes to the logic of its flags alone.
 
 The merge also returns the narrowing flags of its result. The ports that
 carry them are listed in the following table.
@@ -478,6 +492,14 @@ and the group deadline for an IDLE base entry comes last. A poisoned send-done, 
 end an operation through the same logic. Quota accounting, the base advance
 and the start of the closed period follow in ``inr_track_window``.
 
+At P4 the context is bypassed from the two write-backs before it (``last_r``
+and ``prev_ctx_r``), which are found by comparing their groups with the event
+input. That input arrives late in the cycle, so the compares select only the
+fields that P4 passes on (``ctx_view_t``, found against the table data and
+each bypass in parallel), and the track table address is taken from these. The
+whole context is merged at the start of P5 from the registered selects, where
+the same contexts have each moved one register on. No cycle changes.
+
 Retries and aborts
 ------------------
 
@@ -577,7 +599,7 @@ returned therefore gets the slot or a no-slot NACK, depending on the cycle in
 which it is granted. In the pipeline bench, with the slot let go by a
 retention expiry and nothing else in flight, a contribution offered 14 or
 more cycles after the timer event got the slot and one offered earlier got
-the NACK (make test BENCH=pipe, test_alloc_meets_release).
+the NACK (make test BENCH=pipe, pipe::test_alloc_meets_release).
 
 Slot events
 -----------
@@ -637,8 +659,9 @@ The initialization sweeps of the context, track and owner tables run while
 no event is granted. The prefetch can read the free ring during its sweep,
 but only rows that were swept in earlier cycles. A destroy is a single context
 write-back through the pipeline and has no sweep of its own. In the pipeline
-bench, every bypass and the owner hold occur in test_reads_that_meet_writes,
-which checks the outputs against the model (make test BENCH=pipe).
+bench, every bypass and the owner hold occur in
+pipe::test_reads_that_meet_writes, which checks the outputs against the model
+(make test BENCH=pipe).
 
 Egress
 ======
@@ -656,8 +679,10 @@ Pending sends
 -------------
 
 The pending-send queue (``inr_egress_pending``) is a RAM with a head register
-in front of it. The head binds ahead of a new request, so sends leave in the
-order in which they entered. Because the RAM read takes a cycle and the next
+in front of it. The head binds ahead of a new request, so sends leave the
+queue in the order in which they entered it. A new request that finds a free
+context while the next entry is being fetched binds at once, ahead of the
+entries still in the RAM. Because the RAM read takes a cycle and the next
 entry is fetched only when the head register will be free, the queue binds
 at most one send every second cycle.
 
@@ -714,10 +739,11 @@ requests at any time during the wait, which the pipeline cannot do, and
 proves a_done_room by k-induction.
 
 Two egress tests drive the queue to these limits with 64 replays and resends
-waiting and every context busy. In test_drop_reserve_limit, binds first fill
-the queue as far as the room allows (nine reports owed), and six dropped
-requests then arrive back to back, later in the wait than the pipeline could
-send them. In test_drop_reserve_full, the first drop meets the send-done of a
+waiting and every context busy (make test BENCH=egress). In
+egress::test_drop_reserve_limit, binds first fill the queue as far as the
+room allows (nine reports owed), and six dropped requests then arrive back
+to back, later in the wait than the pipeline could send them. In
+egress::test_drop_reserve_full, the first drop meets the send-done of a
 context in one cycle, as the pipeline can deliver it, and the queue fills all
 16 entries. Both check that every request ends in exactly one send-done.
 
@@ -1044,13 +1070,14 @@ Payload queue          Never happens, because the entry credits keep writes    N
                        off queued entries (``a_read_row_not_written``)
 Group context table    Replaced by the bypass of the write-back                None
                        (``ctx_written_at_read``)
-Slot track table       Replaced by the bypass of the previous event            None
+Slot track table       Replaced by the registered write-back (``hit_prev``)    None
 Free list ring         Never happens, because a push needs an owned slot       None
                        (``a_ring_read_not_written``)
 Slot return table      Replaced by the head bypass                             None
 Owner table            An allocation of the looked-up slot is taken from a     Hold register
                        bypass (``owner_bypass_r``)                             (``owner_hold_r``)
-Pending sends          See section 8                                           None
+Pending sends          See section 8.1                                         Head register
+                                                                               (``head_r``)
 Deadline wheels        A visit whose row is armed at its read edge is          None
                        dropped, and a re-arm writes three entries behind the
                        visit
@@ -1164,7 +1191,14 @@ Slots, quotas and the shared pool  top::test_no_free_slot, top::test_quota_limit
                                    pipe::test_quota_and_shared_pool, pipe::test_alloc_meets_release,
                                    pipe::test_free_ring_wrap
 Group commands                     top::test_group_lifecycle, pipe::test_destroy_and_recreate,
-                                   csr::test_group_commands, top::test_create_precedence
+                                   csr::test_group_commands, top::test_create_precedence,
+                                   top::test_command_meets_traffic
+Requests meeting in one cycle      top::test_headers_meet_in_one_cycle,
+                                   top::test_same_beat_from_two_ingresses
+Slot release and allocation        top::test_release_meets_allocation, pipe::test_alloc_meets_release
+Events on a reused slot            top::test_truncation_meets_reallocation,
+                                   top::test_retention_meets_reuse,
+                                   pipe::test_poison_meets_reallocation
 Parent control packets             top::test_parent_control, top::test_root_control,
                                    top::test_parent_retx_every_state, top::test_nack_after_abort
 Retries and abort deadlines        top::test_retry_deadlines, top::test_retry_budget,
@@ -1180,7 +1214,10 @@ Memory errors                      top::test_ecc_single_bit, top::test_ecc_doubl
                                    pipe::test_poison_meets_reallocation
 Faults, counters and interrupt     top::test_faults_and_counters, top::test_stale_beats,
                                    fault::test_overflow, fault::test_interrupt,
-                                   csr::test_fault_head_and_pop
+                                   csr::test_fault_head_and_pop, pipe::test_control_queue_full,
+                                   pipe::test_control_drops_in_a_burst,
+                                   top::test_counter_read_meets_increment,
+                                   top::test_fault_record_meets_pop, top::test_header_errors_meet
 Registers and timer rule           top::test_registers, top::test_retention_rule,
                                    csr::test_reset_values, csr::test_retention_rule
 Register header                    csr::test_register_header, csr::test_register_header_fields,
@@ -1195,6 +1232,7 @@ Throughput and latency             top::test_throughput, top::test_throughput_no
                                    top::test_latency, xbar::test_throughput_lockstep
 Model counterexamples              top::test_model_cases
 RAM read rule                      bank::test_read_back_meets_merge_write,
+                                   bank::test_read_back_meets_first_write,
                                    bank::test_merge_meets_scrub_write, pipe::test_reads_that_meet_writes,
                                    ingress::test_back_to_back, retx::test_arm_meets_visit,
                                    egress::test_context_exhaustion
@@ -1216,7 +1254,8 @@ opcode_state     60     Opcode by entry state (IDLE, COLLECT, UPWAIT, RETAIN, AB
                         passes the header checks. Packets of a group in its closed period
                         are left out
 nack_sent        3      NACK reasons of the engine's NACKs, as matched by the scoreboard
-nack_received    3      NACK reasons received from the parent
+nack_received    3      NACK reasons of the NACKs that pass the header checks, from the
+                        parent or a child
 fault_kind       14     Every fault kind, from FAULT_HEAD0 reads
 counter          25     Every counter read as nonzero
 type_operator    18     Group type by operator of every accepted contribution
@@ -1246,11 +1285,12 @@ Formal Proofs
 ``make formal`` runs each proof of the following table under its own harness
 in ``dv/formal`` with SymbiYosys. The harnesses read the unit at a small size,
 set by parameters that default to the product's sizes, and state each
-property as an immediate assertion. The same properties are written as
-concurrent SVA in a checker module that the unit's bench binds into the unit,
-so they also run with ``make test``. Every RAM is read through a formal model
-of ``inr_ram_1r1w`` whose read data is free in every cycle in which the
-wrapper's rule leaves it undefined.
+property as an assertion over a single cycle, without an implication. The
+same properties are written as concurrent SVA in a checker module that the
+unit's bench binds into the unit (the top-level bench for inr_fifo and
+inr_fault_queue), so they also run with ``make test``. Every RAM is read
+through a formal model of ``inr_ram_1r1w`` whose read data is free in every
+cycle in which the wrapper's rule leaves it undefined.
 
 =====================  ==================================================  ====================  ==============
 Unit                   Properties                                          Sizes                 Mode

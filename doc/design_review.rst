@@ -22,9 +22,9 @@ bank and from a review of the egress's area. Findings 34 to 36 came from
 reading the known limits of this release against the rule that a release has
 no hang or lost operation. Findings 37 to 39 came from reading the full-design
 synthesis, the size of the decision stage and the age of the protocol models'
-last run. Each
-finding was shown with a failing case. The fix is part of
-the specification (Coonoor-INR Interface Specification) or of the
+last run. Findings 40 and 41 came from reading the specification against
+the RTL, and from top-level tests of requests that meet, before the release. Each finding was shown with a failing case. The fix is
+part of the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
 
 Findings
@@ -50,7 +50,9 @@ bench and test, or the run, that covers the finding, in the form
      - A data-complete bit per operation, set by the egress's send-done for
        the send that ends the phase. Replays and resends wait for it, and
        earlier duplicates are dropped and counted.
-     - ``pipe::test_contribution_in_every_state``, ``top::test_duplicates``
+     - ``pipe::test_contribution_in_every_state``,
+       ``pipe::test_other_packets_in_every_state``,
+       ``top::test_resend_crosses_result``, ``top::test_parent_retx_every_state``
    * - 2
      - A double-bit error during the completing merge still sends the word to
        the parent as good data, and an error found by a replay aborts a result
@@ -60,7 +62,9 @@ bench and test, or the run, that covers the finding, in the form
        poisoned beat ends with the discard flag. Aborts only from COLLECT and
        UPWAIT. A poisoned retained operation answers duplicates with an ABORT
        and a fault record.
-     - ``bank::test_ecc_merge``, ``bank::test_ecc_read_back``, ``egress::test_poison``, ``pipe::test_poisoned_sends``
+     - ``bank::test_ecc_merge``, ``bank::test_ecc_read_back``, ``egress::test_poison``,
+       ``pipe::test_poisoned_sends``, ``top::test_ecc_double_bit_last_merge``,
+       ``top::test_ecc_poisoned_retain``
    * - 3
      - A group destroyed with a resend in flight and created again accepts the
        old contribution into its new operation of the same sequence.
@@ -95,7 +99,7 @@ bench and test, or the run, that covers the finding, in the form
      - The generation is checked again at write-back and gates the write, the
        valid bit and the final-beat event. It is also part of the hazard
        compare.
-     - ``bank::test_free_under_traffic``
+     - ``bank::test_free_under_traffic``, ``bank::test_free_near_write``
    * - 7
      - A completing header waits for a send context in the shared event
        pipeline while the send-done events that would free one wait behind it.
@@ -134,7 +138,8 @@ bench and test, or the run, that covers the finding, in the form
      - The ingress pads a truncated packet with poisoned beats up to its
        element count. A merge into a word whose metadata is uncorrectable
        always raises a poisoned final-beat event.
-     - ``ingress::test_truncation_and_overlength``, ``bank::test_ecc_merge``, ``top::test_truncated_and_overlength``
+     - ``ingress::test_truncation_and_overlength``, ``bank::test_ecc_merge``,
+       ``top::test_truncated_and_overlength``, ``top::test_ecc_double_bit_last_merge``
    * - 12
      - ABORTED entries and closing groups have no slot and so no timer, so the
        window and a destroy never finish.
@@ -148,7 +153,7 @@ bench and test, or the run, that covers the finding, in the form
      - High
      - RELEASED state without a slot, answered with a stale NACK. The base
        advances past consecutive RELEASED entries.
-     - ``pipe::test_release_and_base_advance``
+     - ``pipe::test_release_and_base_advance``, ``top::test_decision_cells``
    * - 14
      - Two child engines abort an operation that is still IDLE at their
        parent, which drops the ABORT, so the operation never closes and the
@@ -164,7 +169,7 @@ bench and test, or the run, that covers the finding, in the form
      - High
      - A poisoned root multicast or result multicast aborts the operation:
        ABORT to every child, a fault record, ABORTED.
-     - ``pipe::test_poisoned_sends``
+     - ``pipe::test_poisoned_sends``, ``top::test_ecc_double_bit_last_merge``
    * - 16
      - Egress backpressure that holds every send context stops every group on
        every ingress behind the shared event pipeline.
@@ -174,7 +179,8 @@ bench and test, or the run, that covers the finding, in the form
        replay or resend that finds no context and 64 others waiting is
        dropped and counted.
      - ``egress::test_context_exhaustion``, ``egress::test_retry_queue_limit``,
-       ``top::test_replay_burst_busy_ports``, ``top::test_replay_waiting_limit``
+       ``top::test_egress_backpressure``, ``top::test_replay_burst_busy_ports``,
+       ``top::test_replay_waiting_limit``
    * - 17
      - An upward partial or a multicast finishes after its operation was
        aborted or released, and its send-done acts on an entry that has moved
@@ -362,7 +368,8 @@ bench and test, or the run, that covers the finding, in the form
      - ``alu::test_narrow_flags_directed``, ``bank::test_narrow_flags_adjacent``,
        ``bank::test_final_merge_forwarded_successor``,
        ``bank::test_poison_report_before_final_event``, ``top::test_flag_each_lane``,
-       ``top::test_latency``, ``make synth UNIT=inr_alu``
+       ``top::test_latency``,
+       ``make synth UNIT=inr_alu VERILOG_TOP_PARAMS="NUM_LANES 32"``
    * - 38
      - The decision stage is one always_comb of about 560 lines over every
        opcode and entry state, in a file of about 665 lines of logic, so a
@@ -386,3 +393,23 @@ bench and test, or the run, that covers the finding, in the form
        owner. Removing any one of its ten forwarding and skip rules makes it
        fail.
      - ``make model``, ``top::test_model_cases``
+   * - 40
+     - At a node that is not the root, child ABORTs for open operations on
+       consecutive events, with the control queue full, each drop two
+       packets. The counter input took one drop a cycle and kept the rest in
+       a three-bit backlog, which wrapped, so CTRL_DROPPED lost counts.
+     - Low
+     - The event pipeline passes the number of packets dropped, 0 to 2, to
+       the counters, which add several pulses a cycle.
+     - ``pipe::test_control_drops_in_a_burst``, ``fault::test_counters``
+   * - 41
+     - A contribution whose first beat is accepted one or two cycles before
+       the write of GRP_CMD create was merged into the new group, and one
+       ahead of a destroy got a stale NACK. The specification said that a
+       packet accepted before the write never sees the command.
+     - Low
+     - None in the RTL, because ordering a command behind every header
+       accepted before it would need a count of the headers in each ingress.
+       The specification now gives the pipeline's timing (three cycles with
+       no other packet in an ingress) and leaves the order free otherwise.
+     - ``top::test_command_meets_traffic``

@@ -115,7 +115,7 @@ The sender rank of an upward packet is the sender's switch port at this node,
 and it must be a member of the group's children mask. The engine sends
 upward with the rank that the control plane wrote into the group context.
 Downward packets carry the sending node's upward rank (0 at the root), and a
-receiver does not check it.
+receiver checks only that it is below 64.
 
 Payload
 -------
@@ -198,8 +198,9 @@ The element count equals the operation's element count          COUNT_MISMATCH
 
 A framing error after the first beat (a beat other than the last that is not
 full, or TKEEP not contiguous on the last beat) is found after the header has
-been handled. The packet is counted and recorded as HDR_LENGTH, cut at that
-beat, and then treated as truncated.
+been handled. The packet is counted and recorded as HDR_LENGTH and cut before
+that beat. It is then truncated if the bytes it kept end before its element
+count.
 
 The element count of an operation is set by its first accepted
 contribution. Type, operator and count are checked only for CONTRIBUTION and
@@ -346,8 +347,10 @@ the base is opened from below while the base entry is IDLE, the group's
 deadline is armed, and at its expiry the IDLE base entry is released. One
 expiry releases at most one IDLE entry, and the next opening from below arms
 the deadline again. An entry opened only by the parent's ABORT proves nothing
-about the children and does not arm it, and nothing arms it during a closed
-period.
+about the children, and its opened-from-below bit stays clear. The deadline
+that such an abort arms therefore releases the IDLE base entry only when
+another entry was opened from below. Nothing arms the deadline during a
+closed period.
 
 The data-complete bit is cleared when the entry enters UPWAIT or RETAIN. It is
 set when the egress reports that the send that ends the phase has finished:
@@ -387,14 +390,15 @@ RESULT               Any other                     Drop and count as unexpected
 RETX_REQUEST         UPWAIT, data complete         Resend the partial upward
 RETX_REQUEST         IDLE inside the window        Forward the request to all children
 RETX_REQUEST         Any other                     Drop and count as unexpected
-NACK                 UPWAIT                        No slot or window: resend at the next retry.
-                                                   Stale: abort down (not up), fault ABORT_RECEIVED
+NACK                 UPWAIT                        Stale: abort down (not up), fault
+                                                   ABORT_RECEIVED. Any other reason: resend at the
+                                                   next retry
 NACK                 Any other                     Drop and count as unexpected
 ABORT                IDLE inside the window,       Abort down to the children, and up unless it came
                      COLLECT or UPWAIT             from the parent or this is the root. Fault
                                                    ABORT_RECEIVED, free the slot, enter ABORTED
 ABORT                Any other                     Drop and count as unexpected
-Other than            Older than the base or past   Drop and count as unexpected
+Other than           Older than the base or past   Drop and count as unexpected
 CONTRIBUTION         the window
 ===================  ============================  ===================================================
 
@@ -473,9 +477,11 @@ raise both, software writes RETENTION first.
 An operation entering RETAIN arms its slot's retention deadline. At expiry the
 entry is released if it is still in RETAIN with the same slot.
 
-Each abort and each entry into the closed period arms the group's deadline one
-retention time ahead. At expiry every ABORTED entry of the group is released,
-and a CLOSING group whose closed period has run becomes FREE.
+Each abort, each entry into the closed period and each opening from below past
+an IDLE base arms the group's deadline one retention time ahead. A group has
+one deadline, and each arm replaces the one pending. At expiry every ABORTED
+entry of the group is released, and a CLOSING group whose closed period has
+run becomes FREE.
 
 Each operation has one retry budget, taken from RETRIES when it opens and
 shared by COLLECT and UPWAIT, and one abort deadline four timeouts after its
@@ -500,7 +506,7 @@ Group commands
 --------------
 
 Create, destroy and query are written to the command register and pass
-through the event pipeline in order with traffic. Their outcomes are listed
+through the event pipeline with traffic, in the order given in section 7. Their outcomes are listed
 in the following table.
 
 =======  ===============  ==================================================================
@@ -691,10 +697,16 @@ A timer event and a packet for one operation           Handled in event pipeline
 An upward resend and the parent's RESULT for its       The resend carries the partial, or ends with
 operation                                              the discard flag if it read back a beat of the
                                                        stored RESULT. Order free. Neither aborts
-A command and traffic for one group                    Handled in event pipeline order. A packet whose
-                                                       first beat is accepted after GRP_STATUS shows
-                                                       the command done sees its effect. One accepted
-                                                       before GRP_CMD is written does not. In between
+A command and traffic for one group                    Handled in event pipeline order. A command
+                                                       reaches the pipeline two cycles after the write
+                                                       of GRP_CMD and goes ahead of waiting headers. A
+                                                       header reaches it four cycles after its first
+                                                       beat is accepted, later if other headers wait.
+                                                       A packet whose first beat is accepted after
+                                                       GRP_STATUS shows the command done sees its
+                                                       effect. One accepted three or more cycles
+                                                       before GRP_CMD is written, while no other
+                                                       packet is in any ingress, does not. Otherwise
                                                        the order is free
 A counter read and an increment in the same cycle      The read returns the value before or after the
                                                        increment. Order free, no increment is lost

@@ -37,8 +37,8 @@ from pathlib import Path
 from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parent.parent
-DV = ROOT / "dv"
-RTL = ROOT / "rtl"
+DV   = ROOT / "dv"
+RTL  = ROOT / "rtl"
 
 VERILATOR_ARGS = [
     "--assert",
@@ -56,12 +56,12 @@ VERILATOR_ARGS = [
 # Line coverage, which in Verilator 5 also records the if/else and ?: branches.
 # Toggle coverage is left out, because on the 1,024-bit buses it doubles the
 # build and triples the run of a bench, and no figure uses it.
-COVERAGE_ARGS = ["--coverage-line"]
-COVERAGE_FILE = "coverage.dat"
+COVERAGE_ARGS      = ["--coverage-line"]
+COVERAGE_FILE      = "coverage.dat"
 COVERAGE_BUILD_ENV = "INR_COVERAGE_BUILD"
-COVER_POINTS_FILE = "cover_points.xml"
+COVER_POINTS_FILE  = "cover_points.xml"
 
-# Scheduling order: long work first, so the top-level tests start early
+# Long work is scheduled first, so the top-level tests start early
 BUILD_PRIORITY = {"top": 0}
 MODEL_PRIORITY = 2
 SHARD_PRIORITY = 10

@@ -51,7 +51,7 @@ LARGEST_FINITE = {
 }
 
 SATURATING = (DType.E4M3, DType.E5M2)
-NARROW = (DType.BF16, DType.FP16, DType.E4M3, DType.E5M2)
+NARROW     = (DType.BF16, DType.FP16, DType.E4M3, DType.E5M2)
 DTYPE_NAMES = {
     "fp32": DType.FP32,
     "bf16": DType.BF16,
@@ -70,10 +70,6 @@ FP32_OVERFLOW = 2.0 ** 128 - 2.0 ** 103
 
 def accumulation_type(dtype) -> DType:
     return DType.INT32 if dtype == DType.INT32 else DType.FP32
-
-
-def is_float(dtype) -> bool:
-    return dtype != DType.INT32
 
 
 def to_bytes(values, dtype) -> bytes:
@@ -218,11 +214,6 @@ class ElementCheck:
     @property
     def all_exact(self) -> bool:
         return bool(self.exact.all())
-
-    @classmethod
-    def from_raw(cls, raw: bytes, dtype, count: int, flags=None):
-        bits = from_bytes(raw, dtype, count).view(BITS_TYPE[ELEMENT_BYTES[dtype]]).astype(np.uint32)
-        return cls(dtype, bits, np.ones(count, dtype=bool), flags=flags)
 
     def check(self, raw: bytes, limit: int = 8) -> list:
         errors = []

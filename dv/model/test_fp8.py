@@ -12,7 +12,7 @@ import pytest
 from model import DType, Flag
 from model.fp8 import FP8_FORMATS, fp8_value, narrow_fp8
 
-SEED = int(os.environ.get("SEED", "1"))
+SEED         = int(os.environ.get("SEED", "1"))
 RANDOM_WORDS = 200_000
 
 ML_TYPE = {
@@ -230,8 +230,7 @@ def test_nan_is_canonical(dtype, word):
 
 @pytest.mark.parametrize("dtype", FP8_TYPES, ids=["e4m3", "e5m2"])
 def test_nearest_even_by_exact_arithmetic(dtype):
-    """Each finite result is a nearest code, the even one on a tie, or saturates past
-    the rounding threshold."""
+    """Each finite result is a nearest code, the even one on a tie, or saturates past the rounding threshold."""
     values = code_values(dtype)
     threshold = Fraction(values[-2]) + (Fraction(values[-1]) - Fraction(values[-2])) / 2
     generator = np.random.default_rng(SEED)

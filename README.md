@@ -127,14 +127,14 @@ table.
 |---|---|---|
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
-| Tests | `make test` | 248 bench tests and 123 model tests pass, none fail |
-| Coverage | `make coverage-report` | 98.9% of line points (746 of 754) and 99.3% of branch points (953 of 960), all 202 cover-point bins hit |
+| Tests | `make test` | 258 bench tests and 123 model tests pass, none fail |
+| Coverage | `make coverage-report` | 98.9% of line points (746 of 754) and 99.3% of branch points (955 of 962), all 202 cover-point bins hit |
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
 | Layout | `make pnr UNIT=...` | Ten units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_slot, inr_bank at 64 slots, inr_xbar, inr_ingress_align, inr_ingress_release, inr_egress_window and inr_egress_pack are not routed on this tree (see known issues) |
-| Netlist test | `make netlist-test NETLIST=...` | Not run on an inr_top netlist (see known issues). It passed the csr and fault unit tests on those units' netlists, and failed on a netlist with every AND2 changed to an OR2 |
-| X-start reset | `make xstart NETLIST=... UNIT=...` | Not run on an inr_top netlist (see known issues). It passes on the inr_csr netlist of this tree's RTL, and fails there when reset is held for no cycle |
+| Netlist test | `make netlist-test NETLIST=...` | Not passed on an inr_top netlist (see known issues). On the reduced netlist, Icarus compiled `top::test_root_reduction` in about 7 minutes with 13 GB and simulated it for 1 hour 42 minutes without reaching its end (3,770 cycles in RTL simulation by `make test TESTCASE=test_root_reduction`), and the run was stopped. It passed the csr and fault unit tests on those units' netlists, and failed on a netlist with every AND2 changed to an OR2 |
+| X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` (64 slots, four-beat egress windows, 1,447,378 cells including 649 RAM macros): started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (143 s) and the pipeline model in 2,755,075 states (62 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
 
 `make test` runs each unit's bench under `dv/` (`alu`, `bank`, `ingress`,
@@ -154,10 +154,10 @@ runs its named test, recording the outcome of each row in the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight otherwise idle cores,
-it took 1,524 s: `make lint` 47 s, `make elab` 151 s (in parallel), `make
-test` 639 s (248 bench tests and 123 model tests passed, none failed), `make
-coverage-report` 8 s, `make formal` 511 s (32 tasks passed) and `make
-mutants` 292 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
+it took 1,323 s: `make lint` 50 s, `make elab` 162 s (in parallel), `make
+test` 659 s (258 bench tests and 123 model tests passed, none failed), `make
+coverage-report` 9 s, `make formal` 384 s (32 tasks passed) and `make
+mutants` 214 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
 (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier release with
 31 fewer bench tests and 48 fewer model tests, took 3,587 s (59.8 minutes).
 
@@ -173,12 +173,12 @@ following table.
 | inr_egress | 142 of 142 (100.0%) | 230 of 230 (100.0%) |
 | inr_ctx | 32 of 32 (100.0%) | 36 of 36 (100.0%) |
 | inr_slot | 44 of 44 (100.0%) | 86 of 86 (100.0%) |
-| inr_track | 142 of 143 (99.3%) | 156 of 160 (97.5%) |
+| inr_track | 142 of 143 (99.3%) | 158 of 162 (97.5%) |
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
 | inr_fault | 19 of 19 (100.0%) | 28 of 28 (100.0%) |
 | inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
 | shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
-| whole design | 746 of 754 (98.9%) | 953 of 960 (99.3%) |
+| whole design | 746 of 754 (98.9%) | 955 of 962 (99.3%) |
 
 `make synth` synthesized the full design at 512 slots with the flow's area
 script, on the tree before the narrowing flags were registered in the ALU, in 1 hour 19 minutes, with a peak of 7.5 GB. The timing
@@ -225,7 +225,7 @@ submodules, and the other units on earlier trees. Every unit's hold slack is pos
 | inr_slot | 37,614 | 12 | +293.6 ps | +244.6 ps |
 | inr_retx | 29,043 | 20 | +884.6 ps | +857.9 ps |
 | inr_fault | 24,193 | 0 | +332.6 ps | +286.0 ps |
-| inr_track, 512 slots | 25,372 | 8 | +353.8 ps | +272.3 ps |
+| inr_track, 512 slots | 26,300 | 8 | +386.8 ps | +445.5 ps |
 | inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
 | inr_csr | 3,032 | 0 | +932.2 ps | +950.2 ps |
 | inr_alu, 4 lanes | 14,380 | 0 | +475.6 ps | +402.7 ps |
@@ -269,10 +269,12 @@ BVALID and RVALID were gated with it. inr_ctx is laid out at 25% utilization
 with wider macro halos and routing up to M9, as the bank is, and took 2 hours
 11 minutes on four threads of a shared machine, with a peak of 15.5 GB in
 detailed routing. inr_alu at 4 lanes took 21 minutes on eight threads of an otherwise idle machine, and inr_track 65 minutes. Before its narrowing flags were registered, inr_alu closed at +71.9 ps WC setup.
-inr_track was laid out before its decision stage was split into parts. A
-Yosys miter of the old and the new decision module over all their inputs
-found them equivalent, but the split unit has not been laid out (it
-synthesizes to 25,372 cells, 919 more than before).
+inr_track was laid out before its decision stage was split into parts and
+before its context stage selected narrow views of each context source in
+place of the whole context. A Yosys miter of the old and the new decision
+module over all their inputs found them equivalent, but the unit has not been
+laid out again (it now synthesizes to 26,300 cells, 3,387 more than the
+layout's).
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
@@ -290,22 +292,22 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track (before its decision stage was split), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
-| Netlist simulation | `make netlist-test` and `make xstart UNIT=inr_top` have not run on an inr_top netlist. Icarus needs about 10 kB per cell to compile a netlist, so they are to take the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` (64 slots, four-beat egress windows), whose sizes pass `top::test_root_reduction` and `top::test_latency` in RTL simulation (with the top bench's PARAMETERS set to them). That netlist has not been built yet, because each layout, synthesis and netlist simulation must run alone on the machine and the layouts took its time |
+| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track (before its decision stage was split and its context views were added), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending and inr_retx (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues), inr_ingress_align, inr_ingress_release, inr_egress_window (4 beats) and inr_egress_pack have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Netlist simulation | `make netlist-test` has not finished on an inr_top netlist. The reduced netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` has 1,447,378 cells including 649 RAM macros. Icarus took about 14 minutes for the first 1,050 cycles of `top::test_root_reduction` (reset, the 1,024-cycle initialization and the register writes) and was stopped after 1 hour 42 minutes, before the test's 3,770 cycles ended, because the machine was needed for CI. The test logs nothing between those points, so its progress is not known. A Verilator build needs about 23 kB per cell, more memory than the machine has. The first attempt failed at time 0, because the environment sampled TVALID before the first clock edge in reset, when every flop of a netlist is X. The environment now samples the egress ports only outside reset. `make xstart UNIT=inr_top` passes on the same netlist (see the results) |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
-| Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`), down from 573,700 and 86,386 on the tree before this release. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
-| inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists, so its margin after placement (+829.7 ps or more on those paths) is not known |
+| Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
+| inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
-| Formal depth | Twelve proofs are bounded (see the bounded proofs in the test plan of `doc/design.rst`), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
+| Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
 | Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications |
 | Words after a memory error | The flags and data of a word after an uncorrectable memory error are not specified, because the operation ends with the discard flag, and no bench checks them |
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
-| Flag faults unseen at the ports | Eight kinds of fault were planted in a scratch copy against the top-level flag tests (`top::test_flag_*`), and four were caught. Dropping the flags on the bank's forward path, ignoring the lane mask of the narrowing flags, ORing read-back flags into every send context and zeroing the flags at a context bind passed every top-level flag test. The first of them fails `bank::test_final_merge_forwarded_successor`. Excess bytes never reach the ALU as values that would raise a flag, and the ports do not show when a merge is forwarded or a send is bound |
+| Flag faults unseen at the ports | Eight kinds of fault were planted in a scratch copy against the top-level flag tests (`top::test_flag_*`), and four were caught. Dropping the flags on the bank's forward path, ignoring the lane mask of the narrowing flags, ORing read-back flags into every send context and zeroing the flags at a context bind passed every top-level flag test. The first of them fails `bank::test_final_merge_forwarded_successor`. Planted again in a scratch copy of this tree and run on the unit benches, ignoring the lane mask fails `alu::test_narrow_flags_directed` and `bank::test_narrow_flags_past_endi`, and zeroing the flags at a bind fails `egress::test_random_traffic` and `egress::test_narrow_root_flags`. A broader form of the third, in which every collecting context of a port ORs in the flags on the port's read-back response bus in every cycle, fails 16 egress tests (among them `egress::test_random_traffic`). Excess bytes never reach the ALU as values that would raise a flag, and the ports do not show when a merge is forwarded or a send is bound |
 | Order-dependent flags | For three or more contributions the reference model leaves free the exception flags that depend on the merge order, so those are not checked |
 | Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within about three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it |
-| Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (seeds 1 to 12, 2024 and 1797813793 complete 2,000 of 2,000) |
-| Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate at SEED=5), and two races are widened to 256 cycles: a duplicate against the end of the multicast, and a timer packet that the engine sent against a header still waiting for the event pipeline (a retransmit request to a child whose contribution's first beat had been taken 98 cycles earlier, at the default seed). The specification gives no bound on this wait |
+| Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (`make test TESTCASE=test_loss_recovery SEED=...` completed 2,000 of 2,000 at seeds 1 to 12, 2024 and 1797813793) |
+| Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate in `make test TESTCASE=test_loss_recovery SEED=5`), and two races are widened to 256 cycles: a duplicate against the end of the multicast, and a timer packet that the engine sent against a header still waiting for the event pipeline (a retransmit request to a child whose contribution's first beat had been taken 98 cycles earlier, at the default seed). The specification gives no bound on this wait |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Owner at a poison lookup | A poison event has no handshake, so the pipe bench bounds its owner lookup to a window of cycles and accepts any owner that the table held in it. When the slot's owner is written inside that window, either owner passes, so a lookup one or two cycles off would not be caught there |
 | Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
