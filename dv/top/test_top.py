@@ -64,6 +64,30 @@ async def test_nonroot_reduction(dut):
     await reduction_groups(dut, root=False)
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_short_reduction(dut):
+    """One FP32 sum, INT32 max and BF16 sum each, in few cycles, for the gate-level netlist."""
+    inr = await started(dut)
+
+    # Groups
+    cases = [
+        # gid  children  parent  root   type     op     elements
+        (110,  [2, 23],  0,      True,  "fp32",  "sum", 57),
+        (111,  [38, 57], 63,     False, "int32", "max", 100),
+        (112,  [12, 44], 0,      True,  "bf16",  "sum", 97),
+    ]
+    traffics = []
+    for gid, ports, parent_port, root, dtype, op, count in cases:
+        await inr.group_create(gid=gid, children=mask_of(ports), parent_port=parent_port, root=root,
+                               dtype=dtype, op=op, quota=2, rank=11)
+        traffics.append(GroupTraffic(inr, gid, [0], [count], exact=True))
+
+    # One operation each
+    await run_groups(traffics)
+    inr.log.info("operations done at cycle %d", inr.cycle)
+    await inr.finish()
+
+
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_interleaved_groups(dut):
     """16 groups on all four ingresses, each group's children on four slices."""
