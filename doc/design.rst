@@ -1156,8 +1156,9 @@ table. Tests are named as bench::test.
 Feature                            Tests
 =================================  ==================================================================
 Reduction at the root and below    top::test_root_reduction, top::test_nonroot_reduction,
-                                   top::test_interleaved_groups, bank::test_merge_ops,
-                                   alu::test_fp_sum_directed, alu::test_random_full_rate
+                                   top::test_short_reduction, top::test_interleaved_groups,
+                                   bank::test_merge_ops, alu::test_fp_sum_directed,
+                                   alu::test_random_full_rate
 Narrow types and narrowing flags   top::test_narrow_types, top::test_narrow_edges,
                                    top::test_narrow_result_multicast, top::test_flags_*,
                                    top::test_flag_*,

@@ -8,7 +8,7 @@ NETLIST          ?=
 RESET_CYCLES     ?= 1
 CHECK_CYCLES     ?= 16
 NETLIST_BENCH    ?= top
-NETLIST_TESTCASE ?= test_root_reduction
+NETLIST_TESTCASE ?= test_short_reduction
 
 # Icarus, because the Verilator front end took about 23 kB and 1.7 ms per
 # cell on the unit netlists, which for the 1.5 to 2.2 million cells of
