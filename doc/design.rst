@@ -1220,7 +1220,8 @@ Faults, counters and interrupt     top::test_faults_and_counters, top::test_stal
                                    top::test_counter_read_meets_increment,
                                    top::test_fault_record_meets_pop, top::test_header_errors_meet
 Registers and timer rule           top::test_registers, top::test_retention_rule,
-                                   csr::test_reset_values, csr::test_retention_rule
+                                   csr::test_reset_values, csr::test_retention_rule,
+                                   csr::test_read_meets_write
 Register header                    csr::test_register_header, csr::test_register_header_fields,
                                    csr::test_register_header_codes
 Egress back-pressure               top::test_egress_backpressure, top::test_abort_behind_stalled_sends,

@@ -708,9 +708,19 @@ A command and traffic for one group                    Handled in event pipeline
                                                        before GRP_CMD is written, while no other
                                                        packet is in any ingress, does not. Otherwise
                                                        the order is free
+An AXI4-Lite write and read of one register in one     The read returns the value before the write. A
+cycle                                                  write is accepted in the cycle in which the
+                                                       later of its address and data is accepted. A
+                                                       read accepted after the write response returns
+                                                       the value after the write, and one accepted two
+                                                       or more cycles before the write returns the
+                                                       value before it. Otherwise the order is free
 A counter read and an increment in the same cycle      The read returns the value before or after the
                                                        increment. Order free, no increment is lost
 A fault record and a pop in the same cycle             Both take effect
+Fault records from the event pipeline and from         The queue takes one a cycle: the pipeline's
+ingresses in one cycle                                 first, then the ingresses' in round robin. A
+                                                       record not taken waits in its ingress's queue
 A replay and a later merge into the same slot          Cannot meet, because replays wait for the
                                                        data-complete bit and the bitmap is full
 Packets of one operation on different egress ports     Order free

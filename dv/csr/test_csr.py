@@ -798,6 +798,127 @@ async def test_command_during_sweep(dut):
 
 
 # ==============================================================================
+# A write and a read of one register, cycle by cycle
+# ==============================================================================
+
+class Meeting:
+    """Handshake cycles and read data of one write and one read."""
+
+    def __init__(self):
+        self.taken = {}
+        self.bresp = None
+        self.rresp = None
+        self.rdata = None
+
+    @property
+    def write_cycle(self):
+        return max(self.taken["aw"], self.taken["w"])
+
+    @property
+    def lead(self):
+        return self.taken["ar"] - self.write_cycle
+
+
+async def meet(dut, offset, data, read_at, data_lag=0):
+    """Present AW in cycle 0, W data_lag cycles later and AR in cycle read_at.
+
+    Negative cycles come first, so a read can be presented ahead of the write.
+    """
+    start = min(0, read_at)
+    presented = {"aw": -start, "w": data_lag - start, "ar": read_at - start}
+    record = Meeting()
+    dut.i_bready.value = 1
+    dut.i_rready.value = 1
+    cycle = 0
+    while "b" not in record.taken or "r" not in record.taken:
+        assert cycle < 40, f"write or read of 0x{offset:03X} not answered, {record.taken}"
+        if cycle == presented["aw"]:
+            dut.i_awvalid.value = 1
+            dut.i_awaddr.value = offset
+        if cycle == presented["w"]:
+            dut.i_wvalid.value = 1
+            dut.i_wdata.value = data
+            dut.i_wstrb.value = 0xF
+        if cycle == presented["ar"]:
+            dut.i_arvalid.value = 1
+            dut.i_araddr.value = offset
+
+        await ReadOnly()
+        for name in ("aw", "w", "ar"):
+            if int(getattr(dut, f"i_{name}valid").value) and int(getattr(dut, f"o_{name}ready").value):
+                record.taken[name] = cycle
+        if int(dut.o_bvalid.value) and "b" not in record.taken:
+            record.taken["b"] = cycle
+            record.bresp = int(dut.o_bresp.value)
+        if int(dut.o_rvalid.value) and "r" not in record.taken:
+            record.taken["r"] = cycle
+            record.rresp = int(dut.o_rresp.value)
+            record.rdata = int(dut.o_rdata.value)
+
+        await FallingEdge(dut.i_clk)
+        for name in ("aw", "w", "ar"):
+            if name in record.taken:
+                getattr(dut, f"i_{name}valid").value = 0
+        if "b" in record.taken:
+            dut.i_bready.value = 0
+        if "r" in record.taken:
+            dut.i_rready.value = 0
+        cycle += 1
+    return record
+
+
+def fresh_value(rng, expected, register):
+    """Data whose write is accepted and changes the register."""
+    for _ in range(1000):
+        data = rng.getrandbits(rng.randint(1, 32))
+        resp, value = model.write_outcome(expected, register, data)
+        if resp == OKAY and value != expected[register.name]:
+            return data, value
+    raise AssertionError(f"no accepted write found for {register.name}")
+
+
+@cocotb.test()
+async def test_read_meets_write(dut):
+    """A read taken in the cycle of a write to its register returns the value before the write."""
+    bench = CsrBench(dut, SEED + 15)
+    await bench.start(master=False)
+    rng = bench.rng
+    names = [register.name for register in REGISTERS if register.access == "RW"]
+    seen = {name: set() for name in names}
+    failures = []
+
+    for _ in range(4):
+        for name in names:
+            register = BY_NAME[name]
+            for lead in range(-3, 5):
+                for data_lag in (0, 1):
+                    old = bench.expected[name]
+                    data, new = fresh_value(rng, bench.expected, register)
+                    record = await meet(dut, register.offset, data, lead + data_lag, data_lag)
+                    bench.expected[name] = new
+                    assert (record.bresp, record.rresp) == (OKAY, OKAY), f"{name} answered {record.taken}"
+
+                    # Old, new, or either in between
+                    if record.taken["ar"] > record.taken["b"]:
+                        case, allowed = "after the response", (new,)
+                    elif record.lead <= -2:
+                        case, allowed = "two cycles before", (old,)
+                    elif record.lead == 0:
+                        case, allowed = "same cycle", (old,)
+                    else:
+                        case, allowed = "in between", (old, new)
+                    seen[name].add(case)
+                    if record.rdata not in allowed:
+                        failures.append(f"{name} read {record.lead:+d} cycles from the write of 0x{new:X} "
+                                        f"over 0x{old:X} returns 0x{record.rdata:X}")
+                    await bench.cycles(rng.randint(0, 2))
+
+    assert not failures, f"{len(failures)} reads wrong, first: " + "; ".join(failures[:4])
+    missing = {name: cases for name, cases in seen.items() if len(cases) < 4}
+    assert not missing, f"timings not reached, reached only: {missing}"
+
+
+# ==============================================================================
 # Register header
 # ==============================================================================
 
