@@ -59,9 +59,9 @@ bench and test, or the run, that covers the finding, in the form
        that every other child already holds.
      - High
      - Final-beat events and read-backs carry poison, and a packet with a
-       poisoned beat ends with the discard flag. Aborts only from COLLECT and
-       UPWAIT. A poisoned retained operation answers duplicates with an ABORT
-       and a fault record.
+       poisoned beat ends with the discard flag. Memory-error events abort
+       only from COLLECT and UPWAIT. A poisoned retained operation answers
+       duplicates with an ABORT and a fault record.
      - ``bank::test_ecc_merge``, ``bank::test_ecc_read_back``, ``egress::test_poison``,
        ``pipe::test_poisoned_sends``, ``top::test_ecc_double_bit_last_merge``,
        ``top::test_ecc_poisoned_retain``
@@ -210,8 +210,10 @@ bench and test, or the run, that covers the finding, in the form
      - The parent's ABORT opens an IDLE entry, and the group deadline then
        releases the base operation before its children have contributed.
      - Medium
-     - Only an entry opened by a child's contribution or ABORT arms the
-       deadline.
+     - Only an entry opened by a child's contribution or ABORT sets its
+       opened-from-below bit, and the group deadline releases an IDLE base
+       entry only once such an entry exists. The parent's ABORT still arms
+       the deadline, as every abort does.
      - ``pipe::test_parent_abort_opens_nothing``
    * - 21
      - Three contributions open operations one, two and three cycles apart

@@ -63,7 +63,8 @@ Port                   Dir    Width        Description
 
 The AXI4-Lite port has no AWPROT or ARPROT. WSTRB is ignored and every write
 is a full 32-bit write. Addresses are byte addresses, and bits 1:0 are
-ignored.
+ignored. ``o_irq`` is a register, so it follows the fault queue and
+IRQ_ENABLE one cycle late.
 
 Switch port p belongs to pipeline slice p / 16. The testbench sends a packet
 from switch port p on ingress p / 16. The engine may place any outgoing packet

@@ -222,9 +222,9 @@ async def test_merge_behind_scrub(dut):
     beats = words_of(slot)
     cases = []
 
-    # Beat and read-back gaps that put the merge's issue 1 and 3 to 9 cycles
-    # after the read-back's
-    timings = [(0, 1)] + [(gap, 0) for gap in range(1, 8)]
+    # Beat and read-back gaps that put the merge's issue 1 to 9 cycles after
+    # the read-back's
+    timings = [(0, 1), (0, 0)] + [(gap, 0) for gap in range(1, 8)]
     for index, (beat_gap, read_gap) in enumerate(timings):
         beat = beats[index % len(beats)]
         kind = "double" if index % 4 == 3 else "single"
