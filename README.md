@@ -127,7 +127,7 @@ table.
 |---|---|---|
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
-| Tests | `make test` | 258 bench tests and 123 model tests pass, none fail |
+| Tests | `make test` | 260 bench tests and 123 model tests pass, none fail |
 | Coverage | `make coverage-report` | 98.9% of line points (746 of 754) and 99.3% of branch points (955 of 962), all 202 cover-point bins hit |
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
@@ -154,10 +154,10 @@ runs its named test, recording the outcome of each row in the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight otherwise idle cores,
-it took 1,323 s: `make lint` 50 s, `make elab` 162 s (in parallel), `make
-test` 659 s (258 bench tests and 123 model tests passed, none failed), `make
-coverage-report` 9 s, `make formal` 384 s (32 tasks passed) and `make
-mutants` 214 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
+it took 617 s: `make lint` 23 s, `make elab` 69 s (in parallel), `make
+test` 272 s (260 bench tests and 123 model tests passed, none failed), `make
+coverage-report` 4 s, `make formal` 197 s (32 tasks passed) and `make
+mutants` 104 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
 (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier release with
 31 fewer bench tests and 48 fewer model tests, took 3,587 s (59.8 minutes).
 
@@ -297,7 +297,7 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track (before its decision stage was split and its context views were added), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_egress_window (4 beats) finished global routing with +13.9 ps setup slack at WC on global-routing parasitics and no hold violation, and was stopped in its first minute of detailed routing because the session's time was needed for CI. inr_xbar (one-entry queues) and inr_ingress_align have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track (before its decision stage was split and its context views were added), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_egress_window (4 beats) finished global routing with +13.9 ps setup slack at WC on global-routing parasitics and no hold violation, and was stopped in its first minute of detailed routing so that CI could run alone. inr_xbar (one-entry queues) and inr_ingress_align have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
