@@ -994,6 +994,17 @@ one. A record of either source that meets a full queue is taken and lost,
 and FAULT_OVERFLOW counts it, so an ingress never waits on a full queue. A
 record and a pop in the same cycle both take effect.
 
+Each ingress keeps its header-error records in a four-entry queue in front of
+the fault unit and drops a record that finds that queue full. The drop is
+registered in the ingress and leaves on ``o_fault_lost`` as a one-cycle pulse
+in the cycle after the drop, so the path into the fault unit starts at a
+flop. The fault unit sums its own loss and the four pulses into a 3-bit count
+and adds it to FAULT_OVERFLOW in one step, up to five losses a cycle. A drop
+at an ingress therefore reaches FAULT_OVERFLOW one cycle later than a loss at
+the fault queue. The assertion a_lost_when_full checks the sum, and the
+ingress assertions a_fault_lost and a_fault_lost_only_on_drop tie each pulse
+to one drop.
+
 Each counter adds the pulses of one cycle from every source, registered once
 before the add. REPLAYS and RESENDS count the replays and resends that the
 egress takes, because the pipeline decides a send before the egress knows
@@ -1214,11 +1225,13 @@ Memory errors                      top::test_ecc_single_bit, top::test_ecc_doubl
                                    bank::test_ecc_merge, bank::test_ecc_read_back,
                                    pipe::test_poison_meets_reallocation
 Faults, counters and interrupt     top::test_faults_and_counters, top::test_stale_beats,
-                                   fault::test_overflow, fault::test_interrupt,
+                                   fault::test_overflow, fault::test_overflow_five_sources,
+                                   fault::test_interrupt,
                                    csr::test_fault_head_and_pop, pipe::test_control_queue_full,
                                    pipe::test_control_drops_in_a_burst,
                                    top::test_counter_read_meets_increment,
-                                   top::test_fault_record_meets_pop, top::test_header_errors_meet
+                                   top::test_fault_record_meets_pop, top::test_header_errors_meet,
+                                   top::test_header_error_burst
 Registers and timer rule           top::test_registers, top::test_retention_rule,
                                    csr::test_reset_values, csr::test_retention_rule,
                                    csr::test_read_meets_write

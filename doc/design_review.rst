@@ -23,7 +23,9 @@ reading the known limits of this release against the rule that a release has
 no hang or lost operation. Findings 37 to 39 came from reading the full-design
 synthesis, the size of the decision stage and the age of the protocol models'
 last run. Findings 40 and 41 came from reading the specification against
-the RTL, and from top-level tests of requests that meet, before the release. Each finding was shown with a failing case. The fix is
+the RTL, and from top-level tests of requests that meet, before the release.
+Finding 42 came from a review of the fault counts under a burst of bad
+headers. Each finding was shown with a failing case. The fix is
 part of the specification (Coonoor-INR Interface Specification) or of the
 microarchitecture (Coonoor-INR Design Description).
 
@@ -415,3 +417,13 @@ bench and test, or the run, that covers the finding, in the form
        The specification now gives the pipeline's timing (three cycles with
        no other packet in an ingress) and leaves the order free otherwise.
      - ``top::test_command_meets_traffic``
+   * - 42
+     - A burst of bad headers on all four ingresses, with the fault queue
+       unread, filled the four-entry record queues of the ingresses. A record
+       dropped there was not counted in FAULT_OVERFLOW, so the records read
+       plus FAULT_OVERFLOW fell short of the header-error counters.
+     - Low
+     - Each ingress reports a drop as a registered one-cycle pulse. The fault
+       unit adds its own loss and the four pulses to FAULT_OVERFLOW in one
+       step, up to five a cycle.
+     - ``top::test_header_error_burst``, ``fault::test_overflow_five_sources``

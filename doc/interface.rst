@@ -567,7 +567,7 @@ Offset   Name              Access  Reset         Fields
 0x208    FAULT_HEAD2       RO      0             5:0 rank
 0x20C    FAULT_POP         WO      0             Any write removes the head record
 0x210    FAULT_LEVEL       RO      0             Records in the queue
-0x214    FAULT_OVERFLOW    RO      0             Records lost because the queue was full
+0x214    FAULT_OVERFLOW    RO      0             Records lost to a full fault or ingress queue
 0x300+   COUNTER[i]        RO      0             Event counter i at 0x300 + 4i (section 6)
 =======  ================  ======  ============  ==================================================
 
@@ -595,11 +595,13 @@ whose operation held a slot, and it is 0 in every other record. A
 header-error record of an ingress carries the low 10 bits of the group field
 and the low 6 bits of the rank field as they were received.
 
-A record that finds the queue full is lost and increments FAULT_OVERFLOW.
-Header-error records from one ingress wait in a four-entry queue in front of
-the fault queue. A record that finds that queue full is lost without a count
-in FAULT_OVERFLOW, but its error counter still steps. The fault kinds are
-listed in the following table.
+Header-error records from each ingress wait in a four-entry queue in front of
+the fault queue. A record that finds the fault queue or its ingress's queue
+full is lost, and a lost header-error record still steps its error counter.
+Every lost record increments FAULT_OVERFLOW, and up to five can be counted in
+one cycle (one at the fault queue and one at each ingress queue).
+FAULT_OVERFLOW is 32 bits, wraps and is cleared only by reset, as the counters
+are. The fault kinds are listed in the following table.
 
 ====  ===================  ===========================================================
 Kind  Name                 Cause

@@ -14,6 +14,7 @@ module inr_fault
     input  logic           [    PORTS-1:0] i_ing_fault_valid,
     output logic           [    PORTS-1:0] o_ing_fault_ready,
     input  fault_t         [    PORTS-1:0] i_ing_fault,
+    input  logic           [    PORTS-1:0] i_ing_fault_lost,
     input  logic                           i_pipe_fault_valid,
     input  fault_t                         i_pipe_fault,
     input  ingress_count_t [    PORTS-1:0] i_ingress_count,
@@ -32,6 +33,9 @@ module inr_fault
 );
 
   localparam int PORT_W = $clog2(PORTS);
+
+  // One record lost here and one at each ingress queue in the same cycle
+  localparam int LOSS_W = $clog2(PORTS + 2);
 
   // ============================================================================
   // Record arbitration
@@ -98,16 +102,28 @@ module inr_fault
   // Overflow and interrupt
   // ============================================================================
 
+  logic [   LOSS_W-1:0] loss_count;
+  logic [COUNTER_W-1:0] overflow_nxt;
   logic [COUNTER_W-1:0] overflow_r;
   logic                 irq_r;
+
+  // The ingress drops come from flops, so the queue's own loss is the only
+  // deep input to the add
+  always_comb begin
+    loss_count = LOSS_W'(lost);
+    for (int port = 0; port < PORTS; port++) begin
+      loss_count += LOSS_W'(i_ing_fault_lost[port]);
+    end
+    overflow_nxt = overflow_r + COUNTER_W'(loss_count);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       overflow_r <= '0;
       irq_r      <= 1'b0;
     end else begin
-      if (lost) overflow_r <= overflow_r + 1'b1;
-      irq_r <= o_head_valid && i_irq_enable;
+      overflow_r <= overflow_nxt;
+      irq_r      <= o_head_valid && i_irq_enable;
     end
   end
 
@@ -145,10 +161,16 @@ module inr_fault
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pipe_fault_valid |-> o_ing_fault_ready == '0);
 
+  // Checked on the next value rather than across the edge, so a test can
+  // load the count near the top to reach the wrap
   a_lost_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost |=> o_overflow == $past(
-      o_overflow
-  ) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      overflow_nxt == o_overflow + COUNTER_W'(lost) + COUNTER_W'($countones(
+      i_ing_fault_lost
+  )));
+
+  c_five_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lost && &i_ing_fault_lost);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_ingress_protocol
     a_ing_fault_hold :

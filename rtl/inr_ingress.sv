@@ -41,6 +41,7 @@ module inr_ingress
     output logic           o_fault_valid,
     input  logic           i_fault_ready,
     output fault_t         o_fault,
+    output logic           o_fault_lost,
     output ingress_count_t o_count
 );
 
@@ -115,7 +116,8 @@ module inr_ingress
       .o_count()
   );
 
-  // A record that finds the queue full is dropped, but still counted
+  // A record that finds the queue full is dropped, and the fault unit counts
+  // it from o_fault_lost
   inr_fifo #(
       .DEPTH(FAULT_DEPTH),
       .T    (fault_t)
@@ -132,6 +134,16 @@ module inr_ingress
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Dropped records, registered for the path to the fault unit
+  logic fault_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fault_lost_r <= 1'b0;
+    else fault_lost_r <= fault_push && !fault_space;
+  end
+
+  assign o_fault_lost = fault_lost_r;
 
   // ============================================================================
   // Payload queue
@@ -224,6 +236,15 @@ module inr_ingress
 
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_tready);
+
+  a_fault_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fault_push && !fault_space |=> o_fault_lost);
+
+  a_fault_lost_only_on_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_lost |-> $past(
+      fault_push && !fault_space
+  ));
 
   c_fault_dropped :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fault_push && !fault_space);

@@ -249,6 +249,7 @@ module inr_top
   logic           [                  PORTS-1:0] ing_fault_valid;
   logic           [                  PORTS-1:0] ing_fault_ready;
   fault_t         [                  PORTS-1:0] ing_fault;
+  logic           [                  PORTS-1:0] ing_fault_lost;
   logic                                         pipe_fault_valid;
   fault_t                                       pipe_fault;
   ingress_count_t [                  PORTS-1:0] ingress_count;
@@ -298,6 +299,7 @@ module inr_top
         .o_fault_valid(ing_fault_valid[port]),
         .i_fault_ready(ing_fault_ready[port]),
         .o_fault      (ing_fault[port]),
+        .o_fault_lost (ing_fault_lost[port]),
         .o_count      (ingress_count[port])
     );
   end
@@ -517,6 +519,7 @@ module inr_top
       .i_ing_fault_valid (ing_fault_valid),
       .o_ing_fault_ready (ing_fault_ready),
       .i_ing_fault       (ing_fault),
+      .i_ing_fault_lost  (ing_fault_lost),
       .i_pipe_fault_valid(pipe_fault_valid),
       .i_pipe_fault      (pipe_fault),
       .i_ingress_count   (ingress_count),

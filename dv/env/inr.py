@@ -102,6 +102,7 @@ class Inr:
         self.edge = RisingEdge(dut.i_clk)
         self.axil = None
         self.loose_counters = set()
+        self.expected_overflow = 0
         self.arrivals = {}
         self.trace = bool(int(os.environ.get("INR_TRACE", "0")))
         dut.i_rst_n.value = 0
@@ -612,8 +613,8 @@ class Inr:
     async def counter_problems(self) -> list:
         problems = self.counter_mismatches(await self.read_counters())
         overflow = await self.read(Reg.FAULT_OVERFLOW)
-        if overflow:
-            problems.append(f"FAULT_OVERFLOW is {overflow}")
+        if overflow != self.expected_overflow:
+            problems.append(f"FAULT_OVERFLOW is {overflow}, expected {self.expected_overflow}")
         return problems
 
     async def finish(self, drain: int = 10_000, quiet: int = 300):

@@ -130,24 +130,27 @@ class FaultModel:
                 return 1 << port
         return 0
 
-    def step(self, pipe_record, ing_records, ready, pop, irq_enable):
-        """Advance one clock edge. pipe_record is None when not valid."""
+    def step(self, pipe_record, ing_records, ready, pop, irq_enable, ing_lost=0):
+        """Advance one clock edge. pipe_record is None when not valid, and
+        ing_lost has a bit set for every ingress queue that lost a record."""
         self.irq = bool(self.queue) and irq_enable
         room = len(self.queue) < QUEUE_DEPTH or pop
+        lost = bin(ing_lost).count("1")
         if pop:
             self.queue.popleft()
         if pipe_record is not None:
             if room:
                 self.queue.append(pipe_record)
             else:
-                self.overflow = (self.overflow + 1) & COUNTER_MASK
+                lost += 1
         elif ready:
             port = ready.bit_length() - 1
             if room:
                 self.queue.append(ing_records[port])
             else:
-                self.overflow = (self.overflow + 1) & COUNTER_MASK
+                lost += 1
             self.last_port = port
+        self.overflow = (self.overflow + lost) & COUNTER_MASK
 
     def count(self, ingress, banks, pipe, egress):
         """Add one cycle of pulses, each argument a set of names or a dict of counts."""

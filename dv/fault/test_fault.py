@@ -4,7 +4,7 @@
 
 import os
 import random
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -50,6 +50,7 @@ class FaultBench:
         dut = self.dut
         dut.i_ing_fault_valid.value = 0
         dut.i_ing_fault.value = 0
+        dut.i_ing_fault_lost.value = 0
         dut.i_pipe_fault_valid.value = 0
         dut.i_pipe_fault.value = 0
         dut.i_ingress_count.value = 0
@@ -65,16 +66,19 @@ class FaultBench:
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 0
         self.drive_idle()
+        dut.i_ing_fault_lost.value = (1 << PORTS) - 1
         for _ in range(cycles):
             await FallingEdge(dut.i_clk)
             self.drive_idle()
 
-            # Records offered during reset must not be taken
+            # Records offered or lost during reset must not be taken or counted
             dut.i_ing_fault_valid.value = (1 << PORTS) - 1
+            dut.i_ing_fault_lost.value = (1 << PORTS) - 1
             dut.i_pipe_fault_valid.value = self.rng.getrandbits(1)
             await ReadOnly()
             assert int(dut.o_irq.value) == 0, "interrupt high during reset"
             assert int(dut.o_ing_fault_ready.value) == 0, "ingress ready during reset"
+            assert int(dut.o_overflow.value) == 0, "overflow count held through reset"
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
         self.drive_idle()
@@ -84,8 +88,10 @@ class FaultBench:
         self.snapshots.clear()
         self.snapshots.append(list(self.model.counts))
 
-    async def cycle(self, pipe_record=None, pop=False, pulses=None, index=None, falling=True):
-        """Drive one cycle, check every output against the model, then advance it."""
+    async def cycle(self, pipe_record=None, pop=False, pulses=None, index=None, falling=True,
+                    lost=0):
+        """Drive one cycle, check every output against the model, then advance it.
+        lost has a bit set for every ingress queue that loses a record this cycle."""
         dut = self.dut
         model = self.model
         if falling:
@@ -99,6 +105,7 @@ class FaultBench:
         dut.i_ing_fault_valid.value = pack_array([int(valid) for valid in ing_valid], 1)
         dut.i_ing_fault.value = pack_array(
             [record.pack() if record else 0 for record in self.offered], RECORD_W)
+        dut.i_ing_fault_lost.value = lost
 
         # Pipeline record, pop and interrupt enable
         dut.i_pipe_fault_valid.value = int(pipe_record is not None)
@@ -148,7 +155,7 @@ class FaultBench:
         self.last_index = index
 
         # Advance the model across the edge
-        model.step(pipe_record, self.offered, ready, pop, bool(self.irq_enable))
+        model.step(pipe_record, self.offered, ready, pop, bool(self.irq_enable), lost)
         for port in range(PORTS):
             if ready >> port & 1:
                 self.offered[port] = None
@@ -218,7 +225,10 @@ async def test_overflow(dut):
     assert bench.model.overflow == 40
     for port in range(PORTS):
         bench.waiting[port].extend(random_record(rng) for _ in range(3))
-    for _ in range(20):
+    # Twelve ingress records need twelve cycles without a pipeline record
+    for _ in range(100):
+        if not any(bench.offered) and not any(bench.waiting):
+            break
         await bench.cycle(pipe_record=random_record(rng) if rng.random() < 0.3 else None)
     assert not any(bench.offered) and not any(bench.waiting), "ingress record held while full"
     assert int(dut.o_level.value) == QUEUE_DEPTH
@@ -232,6 +242,65 @@ async def test_overflow(dut):
     await bench.cycle(pop=True)
     for _ in range(12):
         await bench.cycle()
+    await bench.drain()
+
+
+async def overflow_traffic(bench, cycles, losses):
+    """Keep the queue near full, and in about half the cycles that find it full
+    send a record into it while every ingress queue loses one."""
+    rng = bench.rng
+    every_port = (1 << PORTS) - 1
+    for _ in range(cycles):
+        five = len(bench.model.queue) == QUEUE_DEPTH and rng.random() < 0.5
+        if five:
+            lost, pop = every_port, False
+        else:
+            lost = rng.getrandbits(PORTS) if rng.random() < 0.8 else 0
+            pop = rng.random() < 0.3
+        if rng.random() < 0.3:
+            bench.waiting[rng.randrange(PORTS)].append(random_record(rng))
+
+        # Without a pipeline record the arbiter grants a waiting ingress record
+        ingress_waits = any(bench.offered) or any(bench.waiting)
+        send = rng.random() < 0.6 or (five and not ingress_waits)
+        pipe = random_record(rng) if send else None
+
+        before = bench.model.overflow
+        await bench.cycle(pipe_record=pipe, pop=pop, lost=lost)
+        step = (bench.model.overflow - before) & COUNTER_MASK
+        losses[step, pipe is None] += 1
+
+
+@cocotb.test()
+async def test_overflow_five_sources(dut):
+    """A full queue and all four ingress queues lose a record in one cycle."""
+    bench = FaultBench(dut, SEED + 6)
+    await bench.start()
+    rng = bench.rng
+    every_port = (1 << PORTS) - 1
+    losses = Counter()
+
+    # Fill the queue
+    for _ in range(QUEUE_DEPTH):
+        await bench.cycle(pipe_record=random_record(rng))
+    await overflow_traffic(bench, 1500, losses)
+    for step in range(PORTS + 2):
+        assert losses[step, False] + losses[step, True] > 20, f"{step} losses a cycle rarely seen"
+    assert losses[PORTS + 1, False] > 100, "few five-loss cycles with a pipeline record"
+    assert losses[PORTS + 1, True] > 50, "few five-loss cycles with an ingress record"
+
+    # Same at the top of the count, a few losses below 2^32
+    for start in (COUNTER_MASK - 2, COUNTER_MASK - 4, COUNTER_MASK, COUNTER_MASK - 5,
+                  COUNTER_MASK - 1, COUNTER_MASK - 3):
+        while len(bench.model.queue) < QUEUE_DEPTH:
+            await bench.cycle(pipe_record=random_record(rng))
+        await FallingEdge(dut.i_clk)
+        dut.overflow_r.value = start
+        bench.model.overflow = start
+        await bench.cycle(pipe_record=random_record(rng), lost=every_port, falling=False)
+        assert bench.model.overflow == (start + PORTS + 1) & COUNTER_MASK
+        await overflow_traffic(bench, 40, losses)
+        assert bench.model.overflow < 1000, f"count from {start:#x} did not wrap"
     await bench.drain()
 
 
@@ -294,15 +363,23 @@ async def test_reset_mid_traffic(dut):
             if rng.random() < 0.3:
                 bench.waiting[port].append(random_record(rng))
         pipe = random_record(rng) if rng.random() < 0.4 else None
-        await bench.cycle(pipe_record=pipe, pop=rng.random() < 0.2, pulses=bench.random_pulses(0.3))
+        lost = rng.getrandbits(PORTS) if rng.random() < 0.3 else 0
+        await bench.cycle(pipe_record=pipe, pop=rng.random() < 0.2, pulses=bench.random_pulses(0.3),
+                          lost=lost)
     assert bench.model.queue, "queue empty before the reset"
+    assert bench.model.overflow > 0, "no record lost before the reset"
+
+    # Losses in the last cycle before reset
+    await bench.cycle(pipe_record=random_record(rng), lost=(1 << PORTS) - 1)
     await bench.reset(3)
 
-    # First cycle after reset: a record from each source is taken at once
+    # First cycle after reset: a record from each source is taken at once, and
+    # every ingress loss counts
     for port in range(PORTS):
         bench.waiting[port].append(random_record(rng))
-    await bench.cycle(falling=False)
-    await bench.cycle(pipe_record=random_record(rng))
+    await bench.cycle(falling=False, lost=(1 << PORTS) - 1)
+    assert bench.model.overflow == PORTS
+    await bench.cycle(pipe_record=random_record(rng), lost=0b0101)
     for _ in range(10):
         await bench.cycle()
     await bench.read_all_counters()

@@ -2,16 +2,18 @@
 # test_faults.py : fault records, counters, interrupt and timer registers
 # ==============================================================================
 
+import collections
+
 import cocotb
 import numpy as np
 
-from env import SLVERR, Inr, mask_of, slice_of
+from env import SLICE_PORTS, SLICES, SLVERR, Inr, mask_of, slice_of
 from env.data import exact_values
 from env.memory import data_bit, flip_top
 from model import (BEAT_BYTES, COUNTERS, SLOT_VISIT_PERIOD, WAITING_SENDS,
                    Beat, Counter, Direction, DType, FaultKind, Frame, Header,
-                   NackReason, Opcode, Reg, build_frame, contiguous_keep,
-                   counter_address)
+                   NackReason, Opcode, Operator, Reg, build_frame,
+                   contiguous_keep, counter_address)
 from model.packet import FAULT_QUEUE_DEPTH
 from test_ecc import DOUBLE_DATA, MERGE_CYCLES, opening_slot
 
@@ -31,6 +33,20 @@ SEND_CONTEXTS   = 8
 
 # Cycles from a first beat to its event, and from an event to its packet
 EVENT_SLACK = 64
+
+# One-beat bad headers per ingress, the share of them that only the event
+# pipeline can refuse, and the wait for the engine to go quiet after them
+BURST_PACKETS = 320
+CONTEXT_SHARE = 0.2
+BURST_QUIET   = 300
+
+# Group of the context errors, one child on each slice, and a group never created
+BURST_GROUP   = 820
+BURST_CHILD   = 2
+ABSENT_GROUP  = 900
+
+HEADER_COUNTERS = [Counter.HDR_CRC, Counter.HDR_LENGTH, Counter.HDR_OPCODE, Counter.HDR_TYPE,
+                   Counter.HDR_OPERATOR, Counter.HDR_COUNT, Counter.HDR_MEMBERSHIP]
 
 
 async def expect_records(inr: Inr, *kinds):
@@ -373,6 +389,172 @@ async def test_stale_beats(dut):
                               f"expected {expected}")
     assert not mismatches, "; ".join(mismatches)
     await inr.finish()
+
+
+# ------------------------------------------------------------------------------
+# Header errors on every ingress at once
+# ------------------------------------------------------------------------------
+
+
+def wrong_crc(header: Header) -> Header:
+    return header.with_fields(crc=Header.decode(header.encode()).crc ^ 0x80)
+
+
+# Refused by the ingress checks, so the record waits in its ingress's own queue
+INGRESS_ERRORS = [
+    (FaultKind.HDR_CRC,        lambda header: build_frame(wrong_crc(header), bytes(4))),
+    (FaultKind.HDR_LENGTH,     lambda header: short_frame(header.encode(), 24)),
+    (FaultKind.HDR_OPCODE,     lambda header: build_frame(header.with_fields(opcode=6))),
+    (FaultKind.HDR_MEMBERSHIP, lambda header: build_frame(header.with_fields(group=header.group + 1024), bytes(4))),
+    (FaultKind.HDR_MEMBERSHIP, lambda header: build_frame(header.with_fields(rank=header.rank + 64), bytes(4))),
+    (FaultKind.HDR_TYPE,       lambda header: build_frame(header.with_fields(dtype=7), bytes(4))),
+    (FaultKind.HDR_OPERATOR,   lambda header: build_frame(header.with_fields(operator=3), bytes(4))),
+    (FaultKind.HDR_COUNT,      lambda header: build_frame(header.with_fields(count=0), bytes(4))),
+    (FaultKind.HDR_COUNT,      lambda header: build_frame(header.with_fields(count=2000), bytes(4))),
+]
+
+# Refused against the group context, so the record comes from the event pipeline
+CONTEXT_ERRORS = [
+    (FaultKind.HDR_MEMBERSHIP, lambda header: build_frame(header.with_fields(group=ABSENT_GROUP), bytes(4))),
+    (FaultKind.HDR_MEMBERSHIP, lambda header: build_frame(header.with_fields(rank=header.rank + 3), bytes(4))),
+    (FaultKind.HDR_MEMBERSHIP, lambda header: build_frame(
+        header.with_fields(opcode=Opcode.RESULT, direction=Direction.DOWN), bytes(4))),
+    (FaultKind.HDR_TYPE,       lambda header: build_frame(header.with_fields(dtype=DType.INT32), bytes(4))),
+    (FaultKind.HDR_OPERATOR,   lambda header: build_frame(header.with_fields(operator=Operator.MAX), bytes(4))),
+]
+
+
+def burst_packet(rng, ingress: int, number: int):
+    """One bad header. Returns the frame, the kind meant and whether the ingress refuses it.
+
+    Group and rank name the packet in an ingress record, and sequence and rank
+    in a pipeline record, so that no two packets share a record.
+    """
+    if rng.random() < CONTEXT_SHARE:
+        kind, make = rng.choice(CONTEXT_ERRORS)
+        header = Header(opcode=Opcode.CONTRIBUTION, group=BURST_GROUP, seq=number,
+                        rank=SLICE_PORTS * ingress + BURST_CHILD, count=1)
+        return make(header), kind, False
+    kind, make = rng.choice(INGRESS_ERRORS)
+    header = Header(opcode=Opcode.CONTRIBUTION, group=100 + number, seq=number,
+                    rank=SLICE_PORTS * ingress + number % SLICE_PORTS, count=1)
+    return make(header), kind, True
+
+
+async def pop_all(inr: Inr) -> list:
+    """Read and pop every record, with FAULT_LEVEL falling by one at each pop."""
+    records = []
+    level = await inr.read(Reg.FAULT_LEVEL)
+    while level:
+        head = await inr.read(Reg.FAULT_HEAD0)
+        assert head >> 31, f"FAULT_HEAD0 not valid with FAULT_LEVEL {level}"
+        second = await inr.read(Reg.FAULT_HEAD1)
+        third = await inr.read(Reg.FAULT_HEAD2)
+        await inr.write(Reg.FAULT_POP, 1)
+        records.append((head >> 24 & 0x1F, head & 0x3FF, second & 0xFFFF, second >> 16 & 0x1FF, third & 0x3F))
+        after = await inr.read(Reg.FAULT_LEVEL)
+        assert after == level - 1, f"FAULT_LEVEL went from {level} to {after} at pop {len(records)}"
+        level = after
+    assert not await inr.read(Reg.FAULT_HEAD0) >> 31, "FAULT_HEAD0 valid with FAULT_LEVEL 0"
+    return records
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_header_error_burst(dut):
+    """Bad headers on all four ingresses in every cycle overflow the header-error queues and the
+    fault queue, and every record is either read or counted in FAULT_OVERFLOW."""
+    inr = Inr(dut)
+    await inr.start()
+    children = [SLICE_PORTS * ingress + BURST_CHILD for ingress in range(SLICES)]
+    await inr.group_create(gid=BURST_GROUP, children=mask_of(children), root=True, quota=0)
+
+    # Burst, queued before the next edge so that the four ingresses start together
+    transfers = []
+    for number in range(BURST_PACKETS):
+        for ingress in range(SLICES):
+            frame, kind, at_ingress = burst_packet(inr.rng, ingress, number)
+            transfers.append((inr.queue(ingress, frame), kind, at_ingress))
+    while any(source.busy for source in inr.sources):
+        await inr.cycles(4)
+    await inr.cycles(BURST_QUIET)
+
+    # Level and loss before any pop
+    level = await inr.read(Reg.FAULT_LEVEL)
+    overflow = await inr.read(Reg.FAULT_OVERFLOW)
+    first = min(transfer.start_cycle for transfer, _, _ in transfers)
+    last = max(transfer.start_cycle for transfer, _, _ in transfers)
+    window = inr.cycle - first + 1
+    irq = int(inr.dut.o_irq.value)
+    records = await pop_all(inr)
+    overflow_after = await inr.read(Reg.FAULT_OVERFLOW)
+    counters = await inr.read_counters()
+
+    # Every packet refused as meant, and the records it may leave
+    ingress_records = collections.Counter()
+    for transfer, kind, at_ingress in transfers:
+        header = Header.decode(transfer.frame.header_bytes())
+        assert transfer.outcome.fault == kind, \
+            f"{kind.name}: model gives {transfer.outcome} for {header.describe()}"
+        if at_ingress:
+            ingress_records[(int(kind), header.group & 0x3FF, 0, header.rank & 0x3F)] += 1
+    context_records = collections.Counter(
+        (int(record.kind), record.group, record.seq, 0, record.rank)
+        for record in inr.model.faults if record.group is not None)
+    assert sum(ingress_records.values()) + sum(context_records.values()) == len(transfers) \
+        == len(inr.model.faults), "model records do not match the packets sent"
+
+    problems = []
+    for kind, group, seq, slot, rank in records:
+        if ingress_records[(kind, group, slot, rank)] > 0:
+            ingress_records[(kind, group, slot, rank)] -= 1
+        elif context_records[(kind, group, seq, slot, rank)] > 0:
+            context_records[(kind, group, seq, slot, rank)] -= 1
+        else:
+            problems.append(f"record of no packet sent: kind {kind} group {group} seq {seq} "
+                            f"slot {slot} rank {rank}")
+
+    # Counters as the model has them, and every lost record in FAULT_OVERFLOW
+    header_errors = sum(counters[index] for index in HEADER_COUNTERS)
+    for index in HEADER_COUNTERS:
+        expected = int(inr.model.counters[index])
+        if counters[index] != expected:
+            problems.append(f"{Counter(index).name} is {counters[index]}, model gives {expected}")
+    inr.loose_counters.update(HEADER_COUNTERS)
+    problems += inr.counter_mismatches(counters)
+    if len(records) + overflow != header_errors:
+        problems.append(f"{len(records)} records read and FAULT_OVERFLOW {overflow} for {header_errors} "
+                        f"header errors counted ({len(transfers)} sent)")
+    if overflow_after != overflow:
+        problems.append(f"FAULT_OVERFLOW went from {overflow} to {overflow_after} while the queue was popped")
+
+    # Both loss points reached. The fault queue takes one record a cycle, so
+    # it cannot lose more than one a cycle from the first bad header to the read.
+    if level != FAULT_QUEUE_DEPTH or len(records) != FAULT_QUEUE_DEPTH:
+        problems.append(f"FAULT_LEVEL {level} and {len(records)} records read after the burst, "
+                        f"expected a full queue of {FAULT_QUEUE_DEPTH}")
+    if not irq:
+        problems.append("o_irq low with the fault queue full")
+    if overflow <= window:
+        problems.append(f"FAULT_OVERFLOW {overflow} is no more than the {window} cycles in which the fault "
+                        f"queue could lose a record, so no loss at the header-error queues was counted")
+    if int(inr.dut.o_irq.value):
+        problems.append("o_irq high with the fault queue drained")
+
+    # Nothing on any egress
+    problems += inr.scoreboard.report(inr.cycle)
+    for sink in inr.sinks:
+        problems += sink.protocol_errors
+
+    kinds = collections.Counter(kind.name for _, kind, _ in transfers)
+    inr.log.info("%d packets in %d cycles (%s), %d of them refused at the ingress", len(transfers),
+                 last - first + 1, ", ".join(f"{name} {count}" for name, count in sorted(kinds.items())),
+                 sum(at_ingress for _, _, at_ingress in transfers))
+    inr.log.info("FAULT_LEVEL %d, %d records read, FAULT_OVERFLOW %d, %d cycles from the first header to "
+                 "the read, header-error counters %s", level, len(records), overflow, window,
+                 ", ".join(f"{Counter(index).name} {counters[index]}" for index in HEADER_COUNTERS))
+    for problem in problems:
+        inr.log.error(problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 # ------------------------------------------------------------------------------

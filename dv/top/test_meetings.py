@@ -802,14 +802,15 @@ async def test_header_errors_meet(dut):
         await inr.cycles(4)
     await inr.cycles(TRANSIT)
 
-    # Every packet counted, each record once, none counted as overflow
+    # Every packet counted, each record once, and every other record lost
     records = await inr.faults(timeout=0)
     kept = [(group, rank) for kind, group, _, _, rank in records if kind == FaultKind.HDR_CRC]
     assert len(kept) == len(records), f"records other than HDR_CRC: {records}"
     assert len(set(kept)) == len(kept), "a record came out twice"
     assert set(kept) <= sent, f"records of packets never sent: {set(kept) - sent}"
     assert await inr.read(counter_address(Counter.HDR_CRC)) == len(sent)
-    assert await inr.read(Reg.FAULT_OVERFLOW) == 0
+    inr.expected_overflow = len(sent) - len(kept)
+    assert await inr.read(Reg.FAULT_OVERFLOW) == inr.expected_overflow
     inr.log.info("%d of %d records kept, the rest lost in full header-error queues", len(kept), len(sent))
 
     # Lost records are allowed, so the model's list is replaced by those seen
