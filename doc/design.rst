@@ -456,9 +456,11 @@ A header's decision reaches its ingress six cycles after the header's
 handshake. Allocation and the quota decision are made at P5, where the state
 is final. Timer events are granted only when the control queue has room for
 everything that the events in flight may emit. A retry event needs one entry
-beyond the abort reserve and an abort event needs two. A create command
-carries the window base from GRP_BASE in the event's sequence field, and the
-new context has that base with every entry IDLE.
+beyond the abort reserve and an abort event needs two. A timer event goes
+ahead of a command or header offered in the same cycle, except a retry or
+abort event that waits for room. A create command carries the window base
+from GRP_BASE in the event's sequence field, and the new context has that
+base with every entry IDLE.
 
 Decision stage
 --------------
@@ -590,9 +592,14 @@ with a snapshot of the released counters taken in the cycle of the free).
 The slot return table keeps only the snapshot of each ring position (64
 bits), because the ring row already names the slot. When the prefetch has
 room, the slot is offered at P3 two cycles after it leaves the return queue.
-The banks do not wait for the return. They receive the slot's next generation
-on ``o_free`` one cycle after the free, so every word that reaches the slot
-after that is dropped and counted in STALE_BEATS.
+With nothing ahead of it in the return queue, that is four cycles after the
+free at P6, so a header granted seven or more cycles after the event that
+frees the slot (its release event or its last send-done) can take it. The
+release event itself is granted seven cycles after the event that let the
+slot go, when no other release waits. The banks do not wait for the return.
+They receive the slot's next generation on ``o_free`` one cycle after the
+free, so every word that reaches the slot after that is dropped and counted
+in STALE_BEATS.
 
 A contribution that opens an operation while the last free slot is being
 returned therefore gets the slot or a no-slot NACK, depending on the cycle in

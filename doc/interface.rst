@@ -711,6 +711,15 @@ A command and traffic for one group                    Handled in event pipeline
                                                        before GRP_CMD is written, while no other
                                                        packet is in any ingress, does not. Otherwise
                                                        the order is free
+A timer event and a command of one group in one cycle  The timer event is taken first and the command
+                                                       in a later cycle, so the command sees the timer
+                                                       event's effect. A create that meets the end of
+                                                       the closed period finds the group FREE and its
+                                                       quota back in the pool, a destroy then answers
+                                                       NOT_FOUND and a query returns state FREE. A
+                                                       retry or abort deadline that waits for room in
+                                                       the control queue lets the command go first, and
+                                                       it then sees the command's effect
 An AXI4-Lite write and read of one register in one     The read returns the value before the write. A
 cycle                                                  write is accepted in the cycle in which the
                                                        later of its address and data is accepted. A
@@ -726,10 +735,33 @@ ingresses in one cycle                                 first, then the ingresses
                                                        record not taken waits in its ingress's queue
 A replay and a later merge into the same slot          Cannot meet, because replays wait for the
                                                        data-complete bit and the bitmap is full
-Packets of one operation on different egress ports     Order free
-A contribution that opens an operation and a slot      A slot becomes free for allocation a few cycles
-release, with no other slot free                       after its release event. The contribution gets
-                                                       the slot or a no-slot NACK. Order free
+Packets of one operation on one or more egress ports   A replay follows the multicast of its result, an
+                                                       upward resend follows the upward partial, and an
+                                                       ABORT that a poisoned send causes follows that
+                                                       send, because each is requested only after the
+                                                       port has transferred the last beat of the packet
+                                                       it follows. On one port, control packets leave
+                                                       in the order in which the event pipeline decided
+                                                       them, an ABORT down before its ABORT to the
+                                                       parent, and no packet is interleaved with
+                                                       another. The order of any other two packets is
+                                                       free, for example a retransmit request and an
+                                                       upward partial, or an upward resend and a result
+                                                       multicast
+A contribution that opens an operation and a slot      The contribution gets the slot if the event
+release, with no other slot free                       pipeline takes its header 14 or more cycles
+                                                       after the event that let the slot go, and a
+                                                       no-slot NACK if earlier. When no other header
+                                                       waits, that is a first beat accepted 14 or more
+                                                       cycles after the first beat of the packet that
+                                                       let the slot go (an ABORT, for example). A slot
+                                                       with a send outstanding is freed by the
+                                                       send-done of its last send instead, and the
+                                                       header must then be taken 7 or more cycles after
+                                                       that send-done. Either figure grows while other
+                                                       release events wait, or while an ingress has
+                                                       still to deliver the payload of a packet that it
+                                                       accepted before the slot was freed
 =====================================================  ================================================
 
 Reset

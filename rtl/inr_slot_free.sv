@@ -28,6 +28,10 @@ module inr_slot_free
   // wait for their delivery snapshot.
   localparam int INDEX_W = $clog2(SLOT_COUNT);
   localparam int RING_W = INDEX_W + 1;
+
+  // Keep three entries beyond the candidates, because at one allocation a
+  // cycle the slot popped in the cycle of the offer and the ring read in
+  // flight take two of them. The third is spare.
   localparam int PREFETCH = CANDIDATES + 3;
   localparam int PREFETCH_W = $clog2(PREFETCH + 1);
 

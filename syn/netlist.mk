@@ -14,7 +14,8 @@ NETLIST_TESTCASE ?= test_short_reduction
 # cell on the unit netlists, which for the 1.5 to 2.2 million cells of
 # inr_top is more memory than the machine has, before a C++ compile of about
 # 1 kB per cell. Icarus needed about 10 kB per cell to compile and 4 kB to
-# run, and simulated about a million cell-cycles a second.
+# run, and simulated about 3.6 million cell-cycles a second (1,452,172 cells
+# for 1,883 cycles in 755 s).
 NETLIST_SIM      ?= icarus
 
 STDCELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
