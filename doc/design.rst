@@ -343,15 +343,20 @@ the following table. In both, the word written in that cycle is kept for one
 cycle in ``ram_bypass_word_r`` and replaces the read data, selected by
 ``ram_bypass``.
 
-=================================================  =======================================  ==================
-Read at the issue stage                            Result                                   Cover property
-=================================================  =======================================  ==================
-Read-back of a word that an op writes              The word as written, or zero data with   c_bypass_read_back
-                                                   count 0 if the write is the first since
-                                                   the slot was freed
-Merge into a word that a read-back writes back     Merge into the repaired word, with no    c_bypass_merge
-after an error                                     second error count
-=================================================  =======================================  ==================
+.. list-table::
+   :header-rows: 1
+   :widths: 46 37 17
+
+   * - Read at the issue stage
+     - Result
+     - Cover property
+   * - Read-back of a word that an op writes
+     - The word as written, or zero data with count 0 if the write is the first since the
+       slot was freed
+     - c_bypass_read_back
+   * - Merge into a word that a read-back writes back after an error
+     - Merge into the repaired word, with no second error count
+     - c_bypass_merge
 
 The bank bench drives both cases in bank::test_read_back_meets_merge_write,
 bank::test_read_back_meets_first_write and bank::test_merge_meets_scrub_write and checks that ``ram_bypass`` was
@@ -1314,48 +1319,75 @@ inr_fault_queue), so they also run with ``make test``. Every RAM is read
 through a formal model of ``inr_ram_1r1w`` whose read data is free in every
 cycle in which the wrapper's rule leaves it undefined.
 
-=====================  ==================================================  ====================  ==============
-Unit                   Properties                                          Sizes                 Mode
-=====================  ==================================================  ====================  ==============
-inr_fifo               Nothing lost, duplicated or reordered, count and    Depth 2 to 4          PDR
-                       handshake rules
-inr_csr                AXI4-Lite handshake and response rules              Full                  PDR
-inr_fault_queue        Nothing lost or reordered between record and        Depth 2, 4            PDR
-                       read-out
-inr_xbar               Order and integrity from each ingress to each       Full                  BMC, 8 (7 for
-                       bank, bank selection, lanes 0 and 31, delivery                            delivery)
-inr_slot               Allocation and candidates never take an owned or    4 and 8 slots (free   k-induction
-                       returning slot, each release returns exactly one    list), 8 slots        (4 slots),
-                       freed slot, owned plus free slots equal the slot    (owner table)         BMC, 24
-                       count, a truncation carries its slot's owner at                           (8 slots),
-                       the lookup                                                                PDR (owner)
-inr_track              A contribution is merged only into its own          Decision stage: 4     k-induction
-                       operation, from a member, once per child, into an   slots, 1 group, 4     (decision),
-                       owned slot of the current generation. Completion    ranks. Whole stage:   BMC, 12
-                       comes exactly once, with the contribution that      2 slots, 2 groups     (whole stage)
-                       sets the last child's bit, each decision on the
-                       header's own ingress
-inr_retx               A disarmed or replaced deadline never fires, and    4 slots, 2 groups,    PDR (disarm),
-                       events follow the retry chain. Each event comes     7-bit clock           BMC, 36
-                       no earlier than one period before its deadline,     (disarm). 2 slots,    (window,
-                       and no later than three cycles per busy output      2 groups, 5-bit       stall)
-                       cycle after it                                      clock
-inr_bank               No lost or doubled merge on one word. Each merge    2 slots, collision    BMC, 21
-                       adds to the sum of those before it, and an idle     queue of 2, lane 0
-                       word holds the INT32 sum of every beat taken
-inr_egress_pending     Nothing lost, duplicated or reordered, head         Depth 2, 3, one       PDR
-                       within two cycles and held, count, waiting          waiting retry
-                       retries and their limit
-inr_egress_ctx         Sequence of states, one send-done per bind that     Full                  PDR
-                       names the request, held to its acknowledgement
-inr_egress_done_queue  Nothing lost, duplicated or reordered over both     Depth 2, 4            PDR
-                       write ports
-inr_egress, ports      Every request bound, queued or dropped once, bind   Two waiting retries   k-induction
-modelled               to one free context with the pending head first,                          (bookkeeping),
-                       requests conserved against send-dones, and one                            BMC, 10
-                       marked request in exactly one place until its                             (marked
-                       single send-done                                                          request)
-=====================  ==================================================  ====================  ==============
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 19 13
+
+   * - Unit
+     - Properties
+     - Sizes
+     - Mode
+   * - inr_fifo
+     - Nothing lost, duplicated or reordered, count and handshake rules
+     - Depth 2 to 4
+     - PDR
+   * - inr_csr
+     - AXI4-Lite handshake and response rules
+     - Full
+     - PDR
+   * - inr_fault_queue
+     - Nothing lost or reordered between record and read-out
+     - Depth 2, 4
+     - PDR
+   * - inr_xbar
+     - Order and integrity from each ingress to each bank, bank selection, lanes 0 and 31,
+       delivery
+     - Full
+     - BMC, 8 (7 for delivery)
+   * - inr_slot
+     - Allocation and candidates never take an owned or returning slot, each release
+       returns exactly one freed slot, owned plus free slots equal the slot count, a
+       truncation carries its slot's owner at the lookup
+     - 4 and 8 slots (free list), 8 slots (owner table)
+     - k-induction (4 slots), BMC, 24 (8 slots), PDR (owner)
+   * - inr_track
+     - A contribution is merged only into its own operation, from a member, once per
+       child, into an owned slot of the current generation. Completion comes exactly once,
+       with the contribution that sets the last child's bit, each decision on the header's
+       own ingress
+     - Decision stage: 4 slots, 1 group, 4 ranks. Whole stage: 2 slots, 2 groups
+     - k-induction (decision), BMC, 12 (whole stage)
+   * - inr_retx
+     - A disarmed or replaced deadline never fires, and events follow the retry chain.
+       Each event comes no earlier than one period before its deadline, and no later than
+       three cycles per busy output cycle after it
+     - 4 slots, 2 groups, 7-bit clock (disarm). 2 slots, 2 groups, 5-bit clock
+     - PDR (disarm), BMC, 36 (window, stall)
+   * - inr_bank
+     - No lost or doubled merge on one word. Each merge adds to the sum of those before
+       it, and an idle word holds the INT32 sum of every beat taken
+     - 2 slots, collision queue of 2, lane 0
+     - BMC, 21
+   * - inr_egress_pending
+     - Nothing lost, duplicated or reordered, head within two cycles and held, count,
+       waiting retries and their limit
+     - Depth 2, 3, one waiting retry
+     - PDR
+   * - inr_egress_ctx
+     - Sequence of states, one send-done per bind that names the request, held to its
+       acknowledgement
+     - Full
+     - PDR
+   * - inr_egress_done_queue
+     - Nothing lost, duplicated or reordered over both write ports
+     - Depth 2, 4
+     - PDR
+   * - inr_egress, ports modelled
+     - Every request bound, queued or dropped once, bind to one free context with the
+       pending head first, requests conserved against send-dones, and one marked request
+       in exactly one place until its single send-done
+     - Two waiting retries
+     - k-induction (bookkeeping), BMC, 10 (marked request)
 
 The following table gives the reason why each bounded depth covers the
 behaviour it checks. Note that Yosys checks a clocked assertion one step late,
@@ -1420,17 +1452,24 @@ reached in the design. Each exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``, and an entry that no longer matches a point
 fails the report. The exclusions are summarized in the following table.
 
-=========================================  ===============================================================
-Code                                       Reason
-=========================================  ===============================================================
-Macro models in ``rtl/macros``             Synthesis takes the macros as black boxes
-Blocks under ifndef SYNTHESIS              Assertion-only code
-tile_area, smallest_kind, row_mask,        Constant functions, evaluated only at elaboration
-secded_column, flag_bit_crc, crc_matrix
-Default arm of identity()                  Operator code 3 is refused before it reaches a bank
-Default arm of the egress context state    The state register holds only the five defined codes
-Default arm of the header decision         The ingress drops every opcode outside 1 to 5
-=========================================  ===============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 39 61
+
+   * - Code
+     - Reason
+   * - Macro models in ``rtl/macros``
+     - Synthesis takes the macros as black boxes
+   * - Blocks under ifndef SYNTHESIS
+     - Assertion-only code
+   * - tile_area, smallest_kind, row_mask, secded_column, flag_bit_crc, crc_matrix
+     - Constant functions, evaluated only at elaboration
+   * - Default arm of identity()
+     - Operator code 3 is refused before it reaches a bank
+   * - Default arm of the egress context state
+     - The state register holds only the five defined codes
+   * - Default arm of the header decision
+     - The ingress drops every opcode outside 1 to 5
 
 Verilator 5.052 leaves a case item whose statement is a ``return`` at a count
 of zero even when it runs, which was checked on a small module. The items of

@@ -140,18 +140,25 @@ at the edges of each format are listed in the following table, where the
 largest finite values are 3.3895e38 (BF16), 65,504 (FP16), 448 (E4M3) and
 57,344 (E5M2).
 
-=====================================  =======================  ===========================
-FP32 value                             BF16 and FP16            E4M3 and E5M2
-=====================================  =======================  ===========================
-Finite, rounds beyond the largest      Infinity of its sign,    Largest finite of its sign,
-finite value                           flags overflow and       flags saturated and inexact
-                                       inexact
-Infinity                               Infinity of its sign     E5M2: infinity of its sign.
-                                                                E4M3: 448 of its sign, flag
-                                                                saturated
-NaN                                    Canonical NaN            Canonical NaN
-Finite, not exact in the type          Rounded, flag inexact    Rounded, flag inexact
-=====================================  =======================  ===========================
+.. list-table::
+   :header-rows: 1
+   :widths: 43 26 31
+
+   * - FP32 value
+     - BF16 and FP16
+     - E4M3 and E5M2
+   * - Finite, rounds beyond the largest finite value
+     - Infinity of its sign, flags overflow and inexact
+     - Largest finite of its sign, flags saturated and inexact
+   * - Infinity
+     - Infinity of its sign
+     - E5M2: infinity of its sign. E4M3: 448 of its sign, flag saturated
+   * - NaN
+     - Canonical NaN
+     - Canonical NaN
+   * - Finite, not exact in the type
+     - Rounded, flag inexact
+     - Rounded, flag inexact
 
 The canonical NaNs are 0x7FC0 (BF16), 0x7E00 (FP16), 0x7F (E4M3) and 0x7E
 (E5M2), and a narrowed NaN raises flag invalid. The header of a root
@@ -367,41 +374,76 @@ A packet that passes the header checks is handled according to the state of
 its operation, as listed in the following table. "Fault" means a fault record
 of the named kind (section 6).
 
-===================  ============================  ===================================================
-Packet               State                         Action
-===================  ============================  ===================================================
-CONTRIBUTION         IDLE                          Allocate a slot, own quota first, then the shared
-                                                   pool. Enter COLLECT and accept. With no slot, NACK
-                                                   (no slot) and drop. A CLOSING group NACKs (stale)
-                                                   with fault STALE instead
-CONTRIBUTION         COLLECT, bit clear            Accept and set the bit. A full bitmap completes
-                                                   the operation
-CONTRIBUTION         COLLECT or UPWAIT, bit set    Drop and count as a duplicate
-CONTRIBUTION         RETAIN, data complete         Replay the result to the sender. If the slot is
-                                                   poisoned, ABORT to the sender and fault
-                                                   POISONED_RETAIN instead
-CONTRIBUTION         RETAIN, not data complete     Drop and count as a duplicate
-CONTRIBUTION         ABORTED                       ABORT to the sender
-CONTRIBUTION         RELEASED                      NACK (stale) and fault STALE
-CONTRIBUTION         Older than the base           NACK (stale) and fault STALE
-CONTRIBUTION         Past the window               NACK (window)
-RESULT               UPWAIT                        Store the payload, multicast it to the children,
-                                                   enter RETAIN with the RESULT's flags
-RESULT               Any other                     Drop and count as unexpected
-RETX_REQUEST         UPWAIT, data complete         Resend the partial upward
-RETX_REQUEST         IDLE inside the window        Forward the request to all children
-RETX_REQUEST         Any other                     Drop and count as unexpected
-NACK                 UPWAIT                        Stale: abort down (not up), fault
-                                                   ABORT_RECEIVED. Any other reason: resend at the
-                                                   next retry
-NACK                 Any other                     Drop and count as unexpected
-ABORT                IDLE inside the window,       Abort down to the children, and up unless it came
-                     COLLECT or UPWAIT             from the parent or this is the root. Fault
-                                                   ABORT_RECEIVED, free the slot, enter ABORTED
-ABORT                Any other                     Drop and count as unexpected
-Other than           Older than the base or past   Drop and count as unexpected
-CONTRIBUTION         the window
-===================  ============================  ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 19 29 52
+
+   * - Packet
+     - State
+     - Action
+   * - CONTRIBUTION
+     - IDLE
+     - Allocate a slot, own quota first, then the shared pool. Enter COLLECT and accept.
+       With no slot, NACK (no slot) and drop. A CLOSING group NACKs (stale) with fault
+       STALE instead
+   * - CONTRIBUTION
+     - COLLECT, bit clear
+     - Accept and set the bit. A full bitmap completes the operation
+   * - CONTRIBUTION
+     - COLLECT or UPWAIT, bit set
+     - Drop and count as a duplicate
+   * - CONTRIBUTION
+     - RETAIN, data complete
+     - Replay the result to the sender. If the slot is poisoned, ABORT to the sender and
+       fault POISONED_RETAIN instead
+   * - CONTRIBUTION
+     - RETAIN, not data complete
+     - Drop and count as a duplicate
+   * - CONTRIBUTION
+     - ABORTED
+     - ABORT to the sender
+   * - CONTRIBUTION
+     - RELEASED
+     - NACK (stale) and fault STALE
+   * - CONTRIBUTION
+     - Older than the base
+     - NACK (stale) and fault STALE
+   * - CONTRIBUTION
+     - Past the window
+     - NACK (window)
+   * - RESULT
+     - UPWAIT
+     - Store the payload, multicast it to the children, enter RETAIN with the RESULT's
+       flags
+   * - RESULT
+     - Any other
+     - Drop and count as unexpected
+   * - RETX_REQUEST
+     - UPWAIT, data complete
+     - Resend the partial upward
+   * - RETX_REQUEST
+     - IDLE inside the window
+     - Forward the request to all children
+   * - RETX_REQUEST
+     - Any other
+     - Drop and count as unexpected
+   * - NACK
+     - UPWAIT
+     - Stale: abort down (not up), fault ABORT_RECEIVED. Any other reason: resend at the
+       next retry
+   * - NACK
+     - Any other
+     - Drop and count as unexpected
+   * - ABORT
+     - IDLE inside the window, COLLECT or UPWAIT
+     - Abort down to the children, and up unless it came from the parent or this is the
+       root. Fault ABORT_RECEIVED, free the slot, enter ABORTED
+   * - ABORT
+     - Any other
+     - Drop and count as unexpected
+   * - Other than CONTRIBUTION
+     - Older than the base or past the window
+     - Drop and count as unexpected
 
 A CONTRIBUTION must be upward, and a RESULT, RETX_REQUEST or NACK downward.
 A packet in the other direction is dropped and counted as unexpected. Replies
@@ -682,87 +724,74 @@ Ordering
 The outcome wherever two requests can meet on one address or resource is
 listed in the following table.
 
-=====================================================  ================================================
-Requests                                               Outcome
-=====================================================  ================================================
-Two children's beats of one word, in any cycles        Both are merged. Merges are applied in the
-                                                       order the bank receives them. Integer results
-                                                       and exact FP sums do not depend on it, and other
-                                                       FP sums lie within (n-1)·2^-24·Σ|x| of the exact
-                                                       sum
-Beats of one index from two ingresses in one cycle     The crossbar passes one and the other waits at
-                                                       least one cycle. Order free
-Two headers of one operation on different ingresses    The event pipeline takes them in its arbitration
-in one cycle                                           order (round robin). Each sees every effect of
-                                                       the one before it
-A timer event and a packet for one operation           Handled in event pipeline order. A timer event
-                                                       that finds its operation changed is ignored
-An upward resend and the parent's RESULT for its       The resend carries the partial, or ends with
-operation                                              the discard flag if it read back a beat of the
-                                                       stored RESULT. Order free. Neither aborts
-A command and traffic for one group                    Handled in event pipeline order. A command
-                                                       reaches the pipeline two cycles after the write
-                                                       of GRP_CMD and goes ahead of waiting headers. A
-                                                       header reaches it four cycles after its first
-                                                       beat is accepted, later if other headers wait.
-                                                       A packet whose first beat is accepted after
-                                                       GRP_STATUS shows the command done sees its
-                                                       effect. One accepted three or more cycles
-                                                       before GRP_CMD is written, while no other
-                                                       packet is in any ingress, does not. Otherwise
-                                                       the order is free
-A timer event and a command of one group in one cycle  The timer event is taken first and the command
-                                                       in a later cycle, so the command sees the timer
-                                                       event's effect. A create that meets the end of
-                                                       the closed period finds the group FREE and its
-                                                       quota back in the pool, a destroy then answers
-                                                       NOT_FOUND and a query returns state FREE. A
-                                                       retry or abort deadline that waits for room in
-                                                       the control queue lets the command go first, and
-                                                       it then sees the command's effect
-An AXI4-Lite write and read of one register in one     The read returns the value before the write. A
-cycle                                                  write is accepted in the cycle in which the
-                                                       later of its address and data is accepted. A
-                                                       read accepted after the write response returns
-                                                       the value after the write, and one accepted two
-                                                       or more cycles before the write returns the
-                                                       value before it. Otherwise the order is free
-A counter read and an increment in the same cycle      The read returns the value before or after the
-                                                       increment. Order free, no increment is lost
-A fault record and a pop in the same cycle             Both take effect
-Fault records from the event pipeline and from         The queue takes one a cycle: the pipeline's
-ingresses in one cycle                                 first, then the ingresses' in round robin. A
-                                                       record not taken waits in its ingress's queue
-A replay and a later merge into the same slot          Cannot meet, because replays wait for the
-                                                       data-complete bit and the bitmap is full
-Packets of one operation on one or more egress ports   A replay follows the multicast of its result, an
-                                                       upward resend follows the upward partial, and an
-                                                       ABORT that a poisoned send causes follows that
-                                                       send, because each is requested only after the
-                                                       port has transferred the last beat of the packet
-                                                       it follows. On one port, control packets leave
-                                                       in the order in which the event pipeline decided
-                                                       them, an ABORT down before its ABORT to the
-                                                       parent, and no packet is interleaved with
-                                                       another. The order of any other two packets is
-                                                       free, for example a retransmit request and an
-                                                       upward partial, or an upward resend and a result
-                                                       multicast
-A contribution that opens an operation and a slot      The contribution gets the slot if the event
-release, with no other slot free                       pipeline takes its header 14 or more cycles
-                                                       after the event that let the slot go, and a
-                                                       no-slot NACK if earlier. When no other header
-                                                       waits, that is a first beat accepted 14 or more
-                                                       cycles after the first beat of the packet that
-                                                       let the slot go (an ABORT, for example). A slot
-                                                       with a send outstanding is freed by the
-                                                       send-done of its last send instead, and the
-                                                       header must then be taken 7 or more cycles after
-                                                       that send-done. Either figure grows while other
-                                                       release events wait, or while an ingress has
-                                                       still to deliver the payload of a packet that it
-                                                       accepted before the slot was freed
-=====================================================  ================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 52 48
+
+   * - Requests
+     - Outcome
+   * - Two children's beats of one word, in any cycles
+     - Both are merged. Merges are applied in the order the bank receives them. Integer
+       results and exact FP sums do not depend on it, and other FP sums lie within
+       (n-1)·2^-24·Σ|x| of the exact sum
+   * - Beats of one index from two ingresses in one cycle
+     - The crossbar passes one and the other waits at least one cycle. Order free
+   * - Two headers of one operation on different ingresses in one cycle
+     - The event pipeline takes them in its arbitration order (round robin). Each sees
+       every effect of the one before it
+   * - A timer event and a packet for one operation
+     - Handled in event pipeline order. A timer event that finds its operation changed is
+       ignored
+   * - An upward resend and the parent's RESULT for its operation
+     - The resend carries the partial, or ends with the discard flag if it read back a
+       beat of the stored RESULT. Order free. Neither aborts
+   * - A command and traffic for one group
+     - Handled in event pipeline order. A command reaches the pipeline two cycles after
+       the write of GRP_CMD and goes ahead of waiting headers. A header reaches it four
+       cycles after its first beat is accepted, later if other headers wait. A packet
+       whose first beat is accepted after GRP_STATUS shows the command done sees its
+       effect. One accepted three or more cycles before GRP_CMD is written, while no other
+       packet is in any ingress, does not. Otherwise the order is free
+   * - A timer event and a command of one group in one cycle
+     - The timer event is taken first and the command in a later cycle, so the command
+       sees the timer event's effect. A create that meets the end of the closed period
+       finds the group FREE and its quota back in the pool, a destroy then answers
+       NOT_FOUND and a query returns state FREE. A retry or abort deadline that waits for
+       room in the control queue lets the command go first, and it then sees the command's
+       effect
+   * - An AXI4-Lite write and read of one register in one cycle
+     - The read returns the value before the write. A write is accepted in the cycle in
+       which the later of its address and data is accepted. A read accepted after the
+       write response returns the value after the write, and one accepted two or more
+       cycles before the write returns the value before it. Otherwise the order is free
+   * - A counter read and an increment in the same cycle
+     - The read returns the value before or after the increment. Order free, no increment
+       is lost
+   * - A fault record and a pop in the same cycle
+     - Both take effect
+   * - Fault records from the event pipeline and from ingresses in one cycle
+     - The queue takes one a cycle: the pipeline's first, then the ingresses' in round
+       robin. A record not taken waits in its ingress's queue
+   * - A replay and a later merge into the same slot
+     - Cannot meet, because replays wait for the data-complete bit and the bitmap is full
+   * - Packets of one operation on one or more egress ports
+     - A replay follows the multicast of its result, an upward resend follows the upward
+       partial, and an ABORT that a poisoned send causes follows that send, because each
+       is requested only after the port has transferred the last beat of the packet it
+       follows. On one port, control packets leave in the order in which the event
+       pipeline decided them, an ABORT down before its ABORT to the parent, and no packet
+       is interleaved with another. The order of any other two packets is free, for
+       example a retransmit request and an upward partial, or an upward resend and a
+       result multicast
+   * - A contribution that opens an operation and a slot release, with no other slot free
+     - The contribution gets the slot if the event pipeline takes its header 14 or more
+       cycles after the event that let the slot go, and a no-slot NACK if earlier. When no
+       other header waits, that is a first beat accepted 14 or more cycles after the first
+       beat of the packet that let the slot go (an ABORT, for example). A slot with a send
+       outstanding is freed by the send-done of its last send instead, and the header must
+       then be taken 7 or more cycles after that send-done. Either figure grows while
+       other release events wait, or while an ingress has still to deliver the payload of
+       a packet that it accepted before the slot was freed
 
 Reset
 =====
