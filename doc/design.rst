@@ -1218,8 +1218,11 @@ Group commands                     top::test_group_lifecycle, pipe::test_destroy
                                    csr::test_group_commands, top::test_create_precedence,
                                    top::test_command_meets_traffic
 Requests meeting in one cycle      top::test_headers_meet_in_one_cycle,
-                                   top::test_same_beat_from_two_ingresses
-Slot release and allocation        top::test_release_meets_allocation, pipe::test_alloc_meets_release
+                                   top::test_same_beat_from_two_ingresses,
+                                   top::test_egress_order_one_operation,
+                                   pipe::test_timer_meets_command
+Slot release and allocation        top::test_release_meets_allocation, top::test_slot_return_offset,
+                                   pipe::test_alloc_meets_release, pipe::test_alloc_boundary
 Events on a reused slot            top::test_truncation_meets_reallocation,
                                    top::test_retention_meets_reuse,
                                    pipe::test_poison_meets_reallocation

@@ -325,6 +325,135 @@ async def test_alloc_meets_release(dut):
 
 
 # ==============================================================================
+# Allocation at the return boundary
+# ==============================================================================
+
+# Cycles from the grant of the event that lets the last slot go to the first
+# header grant that gets it, and from the send-done that ends a slot's last
+# send when that send was still outstanding at the release
+RETURN_GAP      = 14
+RETURN_GAP_DONE = 7
+
+
+class BoundaryModel(AllocModel):
+    """Allocation model that logs the cycle of every grant it is given."""
+
+    def header(self, hdr):
+        self.bench.grants.append((self.bench.cycle, "header", hdr["group"]))
+        return super().header(hdr)
+
+    def timer(self, event):
+        self.bench.grants.append((self.bench.cycle, "timer", event["group"]))
+        return super().timer(event)
+
+    def done(self, done):
+        self.bench.grants.append((self.bench.cycle, "done", done["group"]))
+        return super().done(done)
+
+
+class BoundaryBench(AllocBench):
+
+    def __init__(self, dut, seed):
+        self.grants = []
+        self.hold_multicast = False
+        super().__init__(dut, seed)
+
+    def clear(self):
+        super().clear()
+        self.model = BoundaryModel(self.ctrl_room, self.retries, self)
+
+    def granted(self, kind, gid, since):
+        cycles = [cycle for cycle, what, group in self.grants[since:] if (what, group) == (kind, gid)]
+        assert len(cycles) == 1, f"{kind} of group {gid} granted {len(cycles)} times"
+        return cycles[0]
+
+
+@cocotb.test()
+async def test_alloc_boundary(dut):
+    """The last slot goes to a header granted 14 cycles after its release, or 7 after a late send-done."""
+    bench = BoundaryBench(dut, SEED)
+    await bench.start()
+    root = 1010
+    held = []
+
+    def done_policy(send):
+        if send["group"] == root and bench.hold_multicast:
+            held.append(send)
+            return None
+        return 3, {}
+
+    bench.done_policy = done_policy
+    await bench.open_ops(m.SLOTS - 1)
+    bench.create(root, mask(5), root=True)
+    await bench.settle()
+
+    trials = [("retention", offset) for offset in range(23)]
+    trials += [("send-done", offset) for offset in range(15)]
+    seen = []
+    for seq, (release, offset) in enumerate(trials):
+        gid = 900 + seq
+
+        # The root's only child completes seq, which takes the last slot
+        bench.hold_multicast = release == "send-done"
+        held.clear()
+        bench.contribute(root, seq, 5)
+        bench.create(gid, mask(0, 1), root=True)
+        await bench.settle()
+        assert bench.model.group(root).entries[seq % m.WINDOW].state == m.RETAIN
+        assert bench.free_count() == 0
+        slot, _ = bench.slot_of(root, seq)
+
+        # Retention expiry lets the slot go, at once or at its multicast's send-done
+        since = len(bench.grants)
+        if release == "send-done":
+            assert len(held) == 1 and held[0]["kind"] == m.ROOT_MCAST
+            bench.expire_retention(root, seq)
+            await bench.settle()
+            assert bench.free_count() == 0, "slot returned with its multicast outstanding"
+            since = len(bench.grants)
+            done = dict(kind=held[0]["kind"], slot=held[0]["slot"], gen=held[0]["gen"], group=root,
+                        seq=held[0]["seq"], sent=1, poisoned=0, flags=0)
+            bench.model.race_slot = slot
+            bench.done_queue.append(done)
+        else:
+            bench.model.race_slot = slot
+            bench.expire_retention(root, seq)
+
+        # New operation offered offset cycles later
+        start = len(bench.decisions)
+        await bench.cycles(offset)
+        bench.contribute(gid, 0, 0)
+        await bench.settle()
+        bench.model.race_slot = None
+        freed = bench.granted("done" if release == "send-done" else "timer", root, since)
+        gap = bench.granted("header", gid, since) - freed
+        dec = decisions_since(bench, start)[-1]
+        taken = dec["action"] != m.DROP
+        seen.append((release, offset, gap, taken))
+
+        # Slot back in the free list for the next trial
+        if taken:
+            assert dec["slot"] == slot
+            await bench.abort_ops([(gid, 0)])
+        assert bench.free_count() == 1
+
+    for release in ("retention", "send-done"):
+        bench.dut._log.info(f"{release}: gap, slot taken: " + ", ".join(
+            f"{gap} {int(taken)}" for kind, _, gap, taken in seen if kind == release))
+
+    # Exactly the boundary, with both sides of it tried
+    wrong = []
+    for release, boundary in (("retention", RETURN_GAP), ("send-done", RETURN_GAP_DONE)):
+        gaps = {gap for kind, _, gap, _ in seen if kind == release}
+        assert {boundary - 1, boundary} <= gaps, f"{release}: gaps {sorted(gaps)} miss the boundary"
+        wrong += [(kind, offset, gap, taken) for kind, offset, gap, taken in seen
+                  if kind == release and taken != (gap >= boundary)]
+    assert not wrong, ("outcome against the boundary (release, offset, gap, taken): "
+                       + "; ".join(map(str, wrong)))
+    bench.finish(minimum_decisions=m.SLOTS)
+
+
+# ==============================================================================
 # Poison events
 # ==============================================================================
 

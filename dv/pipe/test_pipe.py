@@ -2,6 +2,7 @@
 # test_pipe.py : event pipeline tests against the table model
 # ==============================================================================
 
+import copy
 import os
 import random
 
@@ -1607,3 +1608,65 @@ async def test_deadline_meets_free(dut):
     await bench.settle()
     assert not [s for _, s in bench.sends if s["kind"] == m.RESEND]
     bench.finish(minimum_decisions=8)
+
+
+# ==============================================================================
+# Timer event meets a command
+# ==============================================================================
+
+def log_grants(bench):
+    """Cycle of each timer and command grant, with the other one's valid in that cycle."""
+    grants = []
+    model = bench.model
+    for name, other in (("timer", "i_cmd_valid"), ("command", "i_timer_valid")):
+        method = getattr(model, name)
+
+        def logged(event, method=method, name=name, other=other):
+            grants.append((bench.cycle, name, bench.driven.get(other, 0)))
+            return method(event)
+        setattr(model, name, logged)
+    return grants
+
+
+@cocotb.test()
+async def test_timer_meets_command(dut):
+    """The end of a closed period and a command of its group offered in one cycle."""
+    bench = await new_bench(dut)
+    grants = log_grants(bench)
+    gid = 260
+    wanted = [(m.CREATE, m.OK, m.ACTIVE), (m.DESTROY, m.NOT_FOUND, m.FREE), (m.QUERY, m.OK, m.FREE)]
+
+    for kind, status, state in wanted:
+        # Group in its closed period, holding the whole pool as quota
+        if kind != m.DESTROY:
+            bench.create(gid, mask(1, 2), root=True, quota=m.SLOTS)
+        bench.destroy(gid)
+        await bench.settle()
+        assert bench.model.group(gid).closed
+        assert bench.group_armed[gid]["seq"] == m.CLOSED_MARKER
+
+        # Expiry and command presented together
+        since = len(grants)
+        bench.expire_group(gid)
+        if kind == m.CREATE:
+            bench.create(gid, mask(1, 2), root=True, quota=m.SLOTS)
+        elif kind == m.DESTROY:
+            bench.destroy(gid)
+        else:
+            bench.query(gid)
+
+        # Response of the timer-first order, played on a copy of the model
+        probe = copy.deepcopy(bench.model, {id(bench): bench})
+        m.PipeModel.timer(probe, bench.timer_queue[-1])
+        expected = m.PipeModel.command(probe, bench.cmd_queue[-1]).rsp
+        assert (expected["status"], expected["state"]) == (status, state), f"model gives {expected}"
+
+        await bench.settle()
+        taken = grants[since:]
+        assert [name for _, name, _ in taken] == ["timer", "command"], f"grants {taken}"
+        assert taken[0][2], "command not offered in the cycle of the timer grant"
+        response = bench.responses[-1]
+        assert response == expected, f"command {kind}: response {response}, expected {expected}"
+        dut._log.info(f"command {kind}: timer granted at {taken[0][0]}, command at {taken[1][0]}, "
+                      f"response {response}")
+    bench.finish(minimum_decisions=0)

@@ -817,3 +817,225 @@ async def test_header_errors_meet(dut):
     inr.fault_log = []
     inr.model.faults = []
     await inr.finish()
+
+
+# ==============================================================================
+# Slot return meets an opening contribution
+# ==============================================================================
+
+# Cycles between the first beats of the ABORT that frees the last slot and of
+# the contribution that opens the next operation, and the first of them at
+# which the contribution gets the slot
+RETURN_GAPS   = list(range(8, 21))
+RETURN_OFFSET = 14
+
+# Groups that hold every slot, each with four operations missing one child
+FULL_GROUPS     = 128
+FULL_OPERATIONS = 4
+
+# A late group opens four operations, the most it can complete without
+# releasing a retained slot
+LATE_OPERATIONS = 4
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_slot_return_offset(dut):
+    """A child's ABORT frees the last slot k cycles before another group opens an operation."""
+    inr = await started(dut)
+
+    # Every slot held by an open operation
+    full = []
+    for index in range(FULL_GROUPS):
+        gid = 400 + index
+        a, b = port_on(index % 4, index), port_on((index + 1) % 4, index + 7)
+        assert await inr.group_create(gid=gid, children=mask_of([a, b]), root=True, dtype="int32",
+                                      quota=0) == CommandStatus.OK
+        for seq in range(FULL_OPERATIONS):
+            inr.queue(slice_of(a), inr.contribution_frame(a, gid, seq, values(a, seq, 1)))
+            full.append((gid, seq, b))
+    await inr.wait_idle()
+    await inr.cycles(TRANSIT)
+    assert inr.model.slots_in_use() == SLOTS and inr.model.unreserved() == 0
+
+    trials = RETURN_GAPS + RETURN_GAPS[::-1]
+    seen = []
+    address = counter_address(Counter.NACK_NO_SLOT)
+    for index, gap in enumerate(trials):
+        if index % LATE_OPERATIONS == 0:
+            number = index // LATE_OPERATIONS
+            gid = 600 + number
+            opener, closer = port_on(number % 4, 2 * number), port_on((number + 2) % 4, 2 * number + 1)
+            assert await inr.group_create(gid=gid, children=mask_of([opener, closer]), root=True,
+                                          dtype="int32", quota=0) == CommandStatus.OK
+        seq = index % LATE_OPERATIONS
+
+        # ABORT of a full operation on another ingress than the opener's
+        victim = next(item for item in full if slice_of(item[2]) != slice_of(opener))
+        full.remove(victim)
+        full_gid, full_seq, child = victim
+        nacks = await inr.read(address)
+        plan = [(0, slice_of(child), inr.control_frame(Opcode.ABORT, full_gid, full_seq, child, Direction.UP)),
+                (gap, slice_of(opener), inr.contribution_frame(opener, gid, seq, values(opener, seq, 1)))]
+        order, fitting = await meet(inr, plan, [(0, 1), (1, 0)], name=f"slot return {gap} cycles ahead")
+        assert len(fitting) == 1, f"gap {gap}: outcome fits both orders"
+        granted = order == (0, 1)
+        step = await inr.read(address) - nacks
+        nacked = bool(inr.arrivals.get((Opcode.NACK, gid, seq)))
+        seen.append((gap, granted, step, nacked))
+        inr.log.info("gap %d: %s, NACK_NO_SLOT +%d", gap, "slot" if granted else "no-slot NACK", step)
+
+        # A NACKed opener retries into the freed slot, then the operation completes
+        if not granted:
+            await inr.wait_nack(gid, seq, opener, NackReason.NO_SLOT)
+            transfer = await inr.contribute(port=opener, gid=gid, seq=seq, data=values(opener, seq, 1))
+            assert transfer.outcome.action == "accepted", f"gap {gap}: retry {transfer.outcome.action}"
+        await inr.contribute(port=closer, gid=gid, seq=seq, data=values(closer, seq, 1))
+        await inr.wait_multicast(gid, seq)
+        await inr.check_faults()
+        assert inr.model.slots_in_use() == SLOTS
+
+    # Exactly the boundary, with the counter and the NACK in step
+    wrong = [(gap, granted, step, nacked) for gap, granted, step, nacked in seen
+             if granted != (gap >= RETURN_OFFSET) or step != int(not granted) or nacked == granted]
+    assert not wrong, "gap, slot granted, NACK_NO_SLOT step, NACK seen: " + "; ".join(map(str, wrong))
+    await inr.finish()
+
+
+# ==============================================================================
+# Packets of one operation on the egress ports
+# ==============================================================================
+
+# Elements of the held multicast, nine beats with its header
+ORDER_COUNT = 256
+
+# Cycles the multicast is held after the first duplicates, beyond the
+# model's wait for a header, so that those duplicates are decided before
+# the multicast ends
+ORDER_HOLD = 400
+
+# Duplicates per child around the release of the held port, and their spacing
+ORDER_DUPLICATES = 12
+ORDER_SPACING    = 5
+
+# Non-root groups aborted by a child, one after another on one ingress
+ABORT_GROUPS = 6
+
+
+def port_holding(inr: Inr, gid: int):
+    """Egress whose stalled beat is the first beat of a packet of the group, or None."""
+    for sink in inr.sinks:
+        if sink.held is None or sink.beats:
+            continue
+        header = Header.decode(sink.data.value.to_unsigned().to_bytes(128, "little")[:32])
+        if header.group == gid:
+            return sink.index
+    return None
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_egress_order_one_operation(dut):
+    """A replay after its held multicast, and ABORT down ahead of ABORT up on one port."""
+    inr = await started(dut)
+    a, b = port_on(0, 3), port_on(1, 5)
+    await inr.group_create(gid=700, children=mask_of([a, b]), root=True, dtype="int32", quota=1)
+
+    # Multicast stalled on its first beat
+    inr.hold_egress()
+    for port in (a, b):
+        await inr.contribute(port=port, gid=700, seq=0, data=values(port, 0, ORDER_COUNT))
+    start = inr.cycle
+    held = None
+    while held is None:
+        assert inr.cycle - start < TRANSIT * 4, "multicast never reached an egress"
+        await inr.cycles(1)
+        held = port_holding(inr, 700)
+    for sink in inr.sinks:
+        if sink.index != held:
+            sink.backpressure.on_probability = 1.0
+
+    # Duplicates while it is held are dropped
+    for port in (a, b):
+        transfer = await inr.contribute(port=port, gid=700, seq=0, data=values(port, 0, ORDER_COUNT))
+        assert transfer.outcome.action == "duplicate", transfer.outcome
+    await inr.cycles(ORDER_HOLD)
+    assert not inr.arrivals.get((Opcode.RESULT, 700, 0)), "result left a held port"
+
+    # Port opened at random while duplicates keep arriving
+    duplicates = [(ORDER_SPACING * index, slice_of(port),
+                   inr.contribution_frame(port, 700, 0, values(port, 0, ORDER_COUNT)))
+                  for index in range(ORDER_DUPLICATES) for port in (a, b)]
+    release = ORDER_SPACING * ORDER_DUPLICATES // 3
+
+    def open_port(cycle):
+        if cycle >= opened_at:
+            inr.sinks[held].backpressure.on_probability = 0.5
+            inr.cycle_hooks.remove(open_port)
+    opened_at = inr.cycle + release
+    inr.cycle_hooks.append(open_port)
+    pending = [(offset, inr.queue(ingress, frame, hold=True)) for offset, ingress, frame in duplicates]
+
+    def release_duplicates(cycle):
+        for offset, transfer in pending:
+            if cycle >= opened_at - release + offset:
+                transfer.hold_first = False
+    inr.cycle_hooks.append(release_duplicates)
+    multicast = await inr.wait_multicast(700, 0)
+    await inr.cycles(TRANSIT)
+    inr.cycle_hooks.remove(release_duplicates)
+    for _, transfer in pending:
+        transfer.hold_first = False
+    inr.hold_egress(False)
+
+    # A duplicate well after the multicast is surely replayed
+    transfer = await inr.contribute(port=a, gid=700, seq=0, data=values(a, 0, ORDER_COUNT))
+    assert transfer.outcome.action == "replay", transfer.outcome
+    await inr.wait_replay(700, 0, a)
+    await inr.cycles(TRANSIT)
+
+    # Every replay after the multicast, and the held port's packets whole
+    assert multicast.port == held and not multicast.errors
+    assert len(multicast.beats) == 1 + ORDER_COUNT * 4 // 128
+    replays = [packet for packet in inr.arrivals[(Opcode.RESULT, 700, 0)] if not packet.multicast]
+    early = [packet.describe() for packet in replays if packet.start_cycle <= multicast.end_cycle]
+    assert not early, f"replays before the multicast's last beat at cycle {multicast.end_cycle}: {early}"
+    on_port = [packet for packet in inr.scoreboard.history if packet.port == held]
+    broken = [packet.describe() for packet in on_port if packet.errors]
+    assert not broken, f"packets on egress {held} not whole: {broken}"
+    assert not inr.scoreboard.errors, inr.scoreboard.errors[0]
+    inr.log.info("multicast on egress %d, cycles %d to %d, %d replays from cycle %d", held,
+                 multicast.start_cycle, multicast.end_cycle, len(replays),
+                 min(packet.start_cycle for packet in replays))
+
+    # Children's ABORTs in a row on one ingress, with the egress held
+    aborts = []
+    for index in range(ABORT_GROUPS):
+        gid = 710 + index
+        opener, child = port_on(index % 4, 6 + index), port_on(2, 7 + index)
+        parent = port_on(index // 2 % 4, 15)
+        await inr.group_create(gid=gid, children=mask_of([opener, child]), parent_port=parent, root=False,
+                               dtype="int32", quota=1, rank=index)
+        await inr.contribute(port=opener, gid=gid, seq=0, data=values(opener, 0))
+        aborts.append((gid, child))
+    await inr.cycles(TRANSIT)
+    inr.hold_egress()
+    for gid, child in aborts:
+        inr.queue(slice_of(child), inr.control_frame(Opcode.ABORT, gid, 0, child, Direction.UP))
+    while any(source.busy for source in inr.sources):
+        await inr.cycles(4)
+    await inr.cycles(TRANSIT)
+    inr.hold_egress(False)
+    await inr.cycles(TRANSIT)
+
+    # On each port, in decision order and down before up
+    decided = [(gid, direction) for gid, _ in aborts for direction in (Direction.DOWN, Direction.UP)]
+    shared = 0
+    for sink in inr.sinks:
+        sent = [(packet.header.group, packet.header.direction) for packet in inr.scoreboard.history
+                if packet.port == sink.index and packet.header.opcode == Opcode.ABORT
+                and packet.header.group in range(710, 710 + ABORT_GROUPS)]
+        assert sent == [item for item in decided if item in sent], f"egress {sink.index} sent ABORTs as {sent}"
+        shared += sum((gid, Direction.DOWN) in sent and (gid, Direction.UP) in sent for gid, _ in aborts)
+        inr.log.info("egress %d: ABORTs %s", sink.index,
+                     ", ".join(f"{gid} {Direction(direction).name}" for gid, direction in sent) or "none")
+    assert shared, "no ABORT down and ABORT up of one operation left on one port"
+    await inr.finish()
