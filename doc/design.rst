@@ -1220,7 +1220,10 @@ Group commands                     top::test_group_lifecycle, pipe::test_destroy
 Requests meeting in one cycle      top::test_headers_meet_in_one_cycle,
                                    top::test_same_beat_from_two_ingresses,
                                    top::test_egress_order_one_operation,
-                                   pipe::test_timer_meets_command
+                                   top::test_resend_after_partial,
+                                   top::test_abort_after_poisoned_send,
+                                   pipe::test_timer_meets_command,
+                                   pipe::test_deadline_waits_for_command
 Slot release and allocation        top::test_release_meets_allocation, top::test_slot_return_offset,
                                    pipe::test_alloc_meets_release, pipe::test_alloc_boundary
 Events on a reused slot            top::test_truncation_meets_reallocation,

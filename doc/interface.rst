@@ -531,7 +531,9 @@ shared by COLLECT and UPWAIT, and one abort deadline four timeouts after its
 first accepted contribution. Retry deadlines fall at one, two and three
 timeouts after that contribution. In COLLECT a retry sends a
 RETRANSMIT_REQUEST to the children whose bits are clear, and in UPWAIT it
-resends the partial upward. At the abort deadline the operation is aborted
+resends the partial upward. A retry in UPWAIT that fires before the last beat
+of the upward partial has left its egress port sends nothing and leaves the
+retry budget unchanged. At the abort deadline the operation is aborted
 down, and up unless this is the root, with fault ABORT_TIMEOUT. Every
 accepted contribution therefore ends in a result or a reported abort within
 four timeouts plus one wheel period.

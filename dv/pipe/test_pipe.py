@@ -1670,3 +1670,98 @@ async def test_timer_meets_command(dut):
         dut._log.info(f"command {kind}: timer granted at {taken[0][0]}, command at {taken[1][0]}, "
                       f"response {response}")
     bench.finish(minimum_decisions=0)
+
+
+# ==============================================================================
+# Deadline waiting for room meets a command
+# ==============================================================================
+
+# Past-window contributions that fill the control queue with NACKs up to the
+# abort reserve, two more being dropped
+NACK_FILL = 14
+
+# Cycles the deadline is kept waiting after the command has been taken
+ROOM_WAIT = 40
+
+
+async def fill_control_queue(bench, gid, room):
+    """Leave room for exactly the given number of control packets, with no drain."""
+    for seq in range(NACK_FILL):
+        bench.contribute(gid, 100 + seq, 1)
+    await bench.settle()
+    if room < m.CTRL_ABORT_RESERVE:
+        bench.contribute(gid, 1, 2, opcode=m.ABORT, elem_count=0)
+        bench.from_parent(gid, 2, m.ABORT, parent_port=3)
+        await bench.settle()
+    assert m.CTRL_QUEUE_DEPTH - bench.model.ctrl_sent == room, \
+        f"{bench.model.ctrl_sent} control packets sent"
+
+
+def command_then_timer(bench):
+    """Timer outputs and command response with the command taken first, on a copy of the model."""
+    probe = copy.deepcopy(bench.model, {id(bench): bench})
+    probe.ctrl_room = lambda sent: m.CTRL_QUEUE_DEPTH
+    response = m.PipeModel.command(probe, bench.cmd_queue[-1]).rsp
+    return m.PipeModel.timer(probe, bench.timer_queue[-1]), response
+
+
+@cocotb.test()
+async def test_deadline_waits_for_command(dut):
+    """A retry or abort deadline held for control queue room lets a command of its group go first."""
+    bench = await new_bench(dut, drain="none")
+    gid = 262
+    cases = [(m.TIMER_RETRY, m.DESTROY, 4, m.RETX_REQUEST),
+             (m.TIMER_ABORT, m.DESTROY, 1, m.ABORT),
+             (m.TIMER_ABORT, m.QUERY, 1, m.ABORT)]
+    decisions = 0
+
+    for index, (kind, command, room, opcode) in enumerate(cases):
+        if index:
+            await bench.reset(4)
+            await bench.wait_init()
+            bench.drain = "none"
+        grants = log_grants(bench)
+
+        # One child of two in, and the queue short of room for the deadline
+        bench.create(gid, mask(1, 2), parent_port=3, up_rank=6, quota=2)
+        await bench.settle()
+        bench.contribute(gid, 0, 1)
+        await bench.settle()
+        await fill_control_queue(bench, gid, room)
+        decisions += 1 + NACK_FILL + (2 if room < m.CTRL_ABORT_RESERVE else 0)
+
+        # Deadline and command offered in one cycle
+        since, sent = len(grants), len(bench.ctrl_log)
+        offered = bench.cycle + 1
+        bench.expire_deadline(gid, 0, kind)
+        if command == m.DESTROY:
+            bench.destroy(gid)
+        else:
+            bench.query(gid)
+        timer_out, response = command_then_timer(bench)
+
+        # The command is taken and answered while the deadline still waits
+        await bench.cycles(ROOM_WAIT)
+        taken = grants[since:]
+        assert [name for _, name, _ in taken] == ["command"], f"case {index}: grants {taken}"
+        assert taken[0][0] == offered and taken[0][2], \
+            f"case {index}: command offered at {offered} with the deadline, taken as {taken[0]}"
+        assert len(bench.timer_queue) == 1, f"case {index}: deadline taken without room"
+        assert bench.responses[-1] == response, \
+            f"case {index}: response {bench.responses[-1]}, expected {response}"
+        assert len(bench.ctrl_log) == sent, f"case {index}: control packet sent without room"
+
+        # Room given, then the deadline is handled after the command
+        bench.drain = "fast"
+        await bench.settle()
+        taken = grants[since:]
+        assert [name for _, name, _ in taken] == ["command", "timer"], f"case {index}: grants {taken}"
+        packets = [packet for _, packet in bench.ctrl_log[sent:]]
+        assert packets == timer_out.ctrl and all(packet["opcode"] == opcode for packet in packets), \
+            f"case {index}: control packets {packets}, expected {timer_out.ctrl}"
+        if timer_out.fault is not None:
+            assert bench.faults[-1] == timer_out.fault, \
+                f"case {index}: fault {bench.faults[-1]}, expected {timer_out.fault}"
+        dut._log.info(f"case {index}: command granted at {taken[0][0]} with response {response}, "
+                      f"deadline at {taken[1][0]} with {len(packets)} control packets")
+    bench.finish(minimum_decisions=decisions)

@@ -9,12 +9,13 @@ import cocotb
 import numpy as np
 from cocotb.triggers import Event
 
-from env import SLICE_PORTS, Inr, Transfer, mask_of, slice_of
+from env import SLICE_PORTS, Inr, Transfer, mask_of, packet_filter, slice_of
 from env.inr import COMMAND_TIMEOUT
+from env.memory import data_bit, flip_top, read_top
 from model import (DTYPE_NAMES, OPERATOR_NAMES, Command, CommandStatus,
                    Counter, Direction, FaultKind, GroupConfig, Header,
                    NackReason, Opcode, Reg, SLOT_VISIT_PERIOD, SLOTS,
-                   build_frame, counter_address, group_config_word,
+                   TIMER_LATE, build_frame, counter_address, group_config_word,
                    group_status_fields)
 
 # Cycles for a one-beat packet to cross the engine
@@ -1038,4 +1039,172 @@ async def test_egress_order_one_operation(dut):
         inr.log.info("egress %d: ABORTs %s", sink.index,
                      ", ".join(f"{gid} {Direction(direction).name}" for gid, direction in sent) or "none")
     assert shared, "no ABORT down and ABORT up of one operation left on one port"
+    await inr.finish()
+
+
+# ==============================================================================
+# Resend and ABORT behind the packet they follow
+# ==============================================================================
+
+# Timers of the resend test. The partial is held past the first retry deadline.
+RESEND_TIMEOUT   = 1024
+RESEND_RETENTION = 4096
+
+# Cycles for a beat to be merged into the slot, and the two bits of one lane
+# pair that its code cannot correct
+MERGE_CYCLES = 120
+DOUBLE_DATA  = (data_bit(4, 3), data_bit(5, 30))
+
+# Word of the poisoned multicast that carries the error
+POISONED_BEAT = 2
+
+# Root groups of one child whose packets show that the held port does not
+# keep a later packet back
+PROBE_GROUPS = (741, 742)
+PROBE_SEQ    = 20
+
+
+async def held_port(inr: Inr, gid: int) -> int:
+    """Wait for the group's packet to stall on its first beat, then open every other egress."""
+    start = inr.cycle
+    held = None
+    while held is None:
+        assert inr.cycle - start < TRANSIT * 4, f"no packet of group {gid} reached an egress"
+        await inr.cycles(1)
+        held = port_holding(inr, gid)
+    for sink in inr.sinks:
+        if sink.index != held:
+            sink.backpressure.on_probability = 1.0
+    return held
+
+
+def operation_opened(inr: Inr, gid: int, seq: int) -> int:
+    return next(operation.opened for operation in reversed(inr.model.operations)
+                if (operation.gid, operation.seq) == (gid, seq))
+
+
+def slot_words(inr: Inr) -> list:
+    return [read_top(inr.dut, slot, 0) for slot in range(SLOTS)]
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_resend_after_partial(dut):
+    """Retry resends of a partial held past its first retry deadline leave after its last beat."""
+    inr = Inr(dut)
+    await inr.start(timeout=RESEND_TIMEOUT, retention=RESEND_RETENTION)
+    a, b = port_on(0, 9), port_on(2, 4)
+    parent = port_on(1, 14)
+    await inr.group_create(gid=740, children=mask_of([a, b]), parent_port=parent, root=False,
+                           dtype="int32", quota=1, rank=12)
+
+    # Partial stalled on its first beat, every other port open
+    inr.hold_egress()
+    for port in (a, b):
+        await inr.contribute(port=port, gid=740, seq=0, data=values(port, 0, ORDER_COUNT))
+    opened = operation_opened(inr, 740, 0)
+    wanted = inr.model.groups[740].entry(0).partial_packet
+    held = await held_port(inr, 740)
+
+    # Sends of other groups made during the hold, so that one requested then
+    # finds the held port's contexts busy and can leave on another port
+    for index, gid in enumerate(PROBE_GROUPS):
+        child = port_on(3, 2 + index)
+        await inr.group_create(gid=gid, children=mask_of([child]), root=True, dtype="int32", quota=1)
+        await inr.contribute(port=child, gid=gid, seq=0, data=values(child, 0))
+
+    # Held until the first retry deadline has surely fired
+    await inr.cycles(opened + RESEND_TIMEOUT + TIMER_LATE + TRANSIT - inr.cycle)
+    early = [packet.describe() for packet in inr.arrivals.get((Opcode.CONTRIBUTION, 740, 0), [])]
+    assert not early, f"upward packets while the partial was held: {early}"
+    inr.sinks[held].backpressure.on_probability = 1.0
+
+    # The parent never answers, so the operation runs to its abort deadline
+    await inr.cycles(opened + 4 * RESEND_TIMEOUT + TIMER_LATE + TRANSIT - inr.cycle)
+    await inr.wait_abort(740, 0, Direction.UP, port=parent)
+
+    # Partial first on the held port, and every resend after its last beat
+    upward = inr.arrivals.get((Opcode.CONTRIBUTION, 740, 0), [])
+    partial = min((packet for packet in upward if packet.port == held), key=lambda packet: packet.start_cycle)
+    resends = [packet for packet in upward if packet is not partial]
+    inr.log.info("partial on egress %d, cycles %d to %d; resends %s", held, partial.start_cycle,
+                 partial.end_cycle, ", ".join(f"egress {packet.port} cycle {packet.start_cycle}"
+                                              for packet in resends) or "none")
+    probes = [await inr.wait_multicast(gid, 0) for gid in PROBE_GROUPS]
+    inr.log.info("sends made during the hold: %s",
+                 ", ".join(f"egress {packet.port} cycle {packet.start_cycle}" for packet in probes))
+    assert any(packet.end_cycle < partial.start_cycle for packet in probes), \
+        "no send made during the hold left before the partial, so a resend could not have either"
+    assert resends, "no resend after the partial was released"
+    early = [packet.describe() for packet in resends if packet.start_cycle <= partial.end_cycle]
+    assert not early, f"resends before the partial's last beat at cycle {partial.end_cycle}: {early}"
+
+    # Partial and resends whole, with the model's partial data
+    assert not partial.errors and not partial.discard, partial.describe()
+    problems = wanted.payload.check(partial.payload)
+    assert not problems, f"partial against the model: {problems}"
+    for resend in resends:
+        assert not resend.errors and not resend.discard, resend.describe()
+        assert resend.destination == parent and not resend.multicast, resend.describe()
+        assert resend.payload == partial.payload, f"{resend.describe()} does not carry the partial"
+    await inr.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_abort_after_poisoned_send(dut):
+    """The ABORT down that a poisoned root multicast causes leaves after the multicast's last beat."""
+    inr = await started(dut)
+    a, b, c = port_on(0, 2), port_on(1, 6), port_on(3, 11)
+    await inr.group_create(gid=750, children=mask_of([a, b, c]), root=True, dtype="int32", quota=1)
+    data = {port: values(port, 0, ORDER_COUNT) for port in (a, b, c)}
+
+    # Slot found by the word its opening contribution writes
+    before = slot_words(inr)
+    await inr.contribute(port=a, gid=750, seq=0, data=data[a])
+    await inr.cycles(MERGE_CYCLES)
+    after = slot_words(inr)
+    changed = [slot for slot in range(SLOTS) if before[slot] != after[slot]]
+    assert len(changed) == 1, f"opening contribution changed slots {changed}"
+    await inr.contribute(port=b, gid=750, seq=0, data=data[b])
+    await inr.cycles(MERGE_CYCLES)
+
+    # The completing merge meets an uncorrectable word in RETAIN, so the
+    # slot is poisoned and its multicast ends discarded
+    flip_top(dut, changed[0], POISONED_BEAT, *DOUBLE_DATA)
+    inr.model.poison_input(750, 0)
+    inr.hold_egress()
+    transfer = await inr.contribute(port=c, gid=750, seq=0, data=data[c])
+    assert transfer.outcome.action == "complete", transfer.outcome
+    inr.model.memory_error(750, 0)
+    held = await held_port(inr, 750)
+
+    # A NACK decided during the hold, which may leave on any open port
+    probe = port_on(2, 12)
+    await inr.group_create(gid=PROBE_GROUPS[0], children=mask_of([probe]), root=True, dtype="int32", quota=1)
+    transfer = await inr.contribute(port=probe, gid=PROBE_GROUPS[0], seq=PROBE_SEQ, data=values(probe, 0))
+    assert transfer.outcome.action == "nack_window", transfer.outcome
+
+    # No ABORT while the multicast is held
+    await inr.cycles(ORDER_HOLD)
+    early = [packet.describe() for packet in inr.arrivals.get((Opcode.ABORT, 750, 0), [])]
+    assert not early, f"ABORT while the multicast was held: {early}"
+    inr.sinks[held].backpressure.on_probability = 1.0
+    multicast = await inr.wait_multicast(750, 0)
+    await inr.wait_abort(750, 0, Direction.DOWN)
+    await inr.cycles(TRANSIT)
+
+    # Every ABORT after the multicast's last beat
+    assert multicast.port == held and multicast.discard and not multicast.errors, multicast.describe()
+    aborts = [packet for packet in inr.scoreboard.history if packet_filter(Opcode.ABORT, 750, 0)(packet)]
+    inr.log.info("multicast on egress %d, cycles %d to %d; ABORTs %s", held, multicast.start_cycle,
+                 multicast.end_cycle, ", ".join(f"egress {packet.port} cycle {packet.start_cycle}"
+                                                for packet in aborts))
+    assert len(aborts) == 1 and aborts[0].header.direction == Direction.DOWN, \
+        [packet.describe() for packet in aborts]
+    nack = inr.arrivals[(Opcode.NACK, PROBE_GROUPS[0], PROBE_SEQ)][0]
+    inr.log.info("NACK decided during the hold on egress %d at cycle %d", nack.port, nack.start_cycle)
+    assert nack.end_cycle < multicast.start_cycle, \
+        "the NACK decided during the hold waited for the held port, so an early ABORT would have too"
+    early = [packet.describe() for packet in aborts if packet.start_cycle <= multicast.end_cycle]
+    assert not early, f"ABORT before the multicast's last beat at cycle {multicast.end_cycle}: {early}"
+    await inr.check_faults()
     await inr.finish()
