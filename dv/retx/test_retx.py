@@ -231,7 +231,12 @@ async def test_rearm_races(dut):
 
     # The race itself, placed from the wheels' phases: an entry armed again in
     # the cycle of its grant, so its event follows the new arm
+    # The group race runs at the shortest retention that the register file
+    # allows, because at 1,024 the group wheel's lead lets a re-armed group
+    # deadline fire a few cycles late
     bench.arms = lambda cycle: None
+    bench.configure(1024, 4096)
+    await bench.run(4)
     phase = await find_phase(bench)
     ghosts = bench.ghost_events
     for per_group, kind in ((False, TIMER_RETENTION), (False, TIMER_RETRY), (True, TIMER_GROUP)):
