@@ -132,7 +132,7 @@ table.
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
-| Layout | `make pnr UNIT=...` | Twelve units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_slot, inr_bank at 64 slots, inr_xbar, inr_ingress_align and inr_egress_window are not routed on this tree (see known issues) |
+| Layout | `make pnr UNIT=...` | Thirteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), four of them on this tree. inr_slot, inr_bank at 64 slots, inr_xbar and inr_ingress_align are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` of this tree (64 slots, four-beat egress windows, 1,452,172 cells including 649 RAM macros), in Icarus with the ASAP7 cell models and the project's macro models. Its 1,883 cycles, the same count as in RTL simulation, took 395 s to compile and 755 s to simulate. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow. With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (143 s) and the pipeline model in 2,755,075 states (62 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
@@ -253,11 +253,11 @@ synthesis estimate).
 
 | Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| inr_fault | full | 23,330 | 3,323.5 | 40.8% | 0 | 0 | +221.0 ps | +95.5 ps | +476.8 ps | +47.7 ps | pass |
-| inr_csr | full | 3,236 | 407.0 | 44.2% | 0 | 0 | +460.9 ps | +100.2 ps | +578.9 ps | +49.5 ps | pass |
+| inr_fault | full | 22,003 | 3,278.8 | 40.5% | 0 | 0 | +157.7 ps | +92.0 ps | +454.3 ps | +50.0 ps | pass |
+| inr_csr | full | 3,071 | 403.4 | 42.4% | 0 | 0 | +451.3 ps | +96.9 ps | +575.7 ps | +48.1 ps | pass |
 | inr_ctx | full | 12,498 | 10,500.7 | 26.1% | 0 | 0 | +129.0 ps | +49.9 ps | +420.3 ps | +18.9 ps | pass |
 | inr_alu | NUM_LANES 4 | 13,831 | 1,968.8 | 41.7% | 0 | 0 | +242.8 ps | +60.9 ps | +782.1 ps | +29.3 ps | pass |
-| inr_track | full | 22,913 | 5,392.2 | 41.1% | 0 | 0 | +56.8 ps | +38.7 ps | +640.6 ps | +6.1 ps | pass |
+| inr_track | full | 25,330 | 5,685.3 | 41.5% | 0 | 0 | +43.3 ps | +53.4 ps | +679.9 ps | +19.3 ps | pass |
 | inr_egress_ctx | full | 2,286 | 269.2 | 46.5% | 0 | 0 | +569.7 ps | +101.6 ps | +928.8 ps | +49.8 ps | pass |
 | inr_egress_done_queue | full | 4,738 | 685.3 | 40.1% | 0 | 0 | +487.0 ps | +99.7 ps | +898.1 ps | +49.6 ps | pass |
 | inr_ingress_parse | full | 18,419 | 2,855.1 | 43.5% | 0 | 0 | +459.1 ps | +99.8 ps | +845.4 ps | +49.0 ps | pass |
@@ -265,18 +265,18 @@ synthesis estimate).
 | inr_retx | full | 28,624 | 9,268.8 | 25.6% | 0 | 0 | +407.4 ps | +74.0 ps | +809.0 ps | +20.7 ps | pass |
 | inr_ingress_release | full | 35,963 | 5,142.9 | 41.9% | 0 | 0 | +288.6 ps | +89.9 ps | +532.0 ps | +40.1 ps | pass |
 | inr_egress_pack | full | 33,261 | 4,387.7 | 42.3% | 0 | 0 | +50.1 ps | +59.8 ps | +649.5 ps | +26.0 ps | pass |
+| inr_egress_window | WINDOW_BEATS 4 | 39,349 | 4,577.3 | 29.6% | 0 | 0 | +27.2 ps | +75.8 ps | +329.0 ps | +50.8 ps | pass |
 
-inr_csr was laid out before its AXI4-Lite responses gained a reset and before
-BVALID and RVALID were gated with it. inr_ctx is laid out at 25% utilization
-with wider macro halos and routing up to M9, as the bank is, and took 2 hours
-11 minutes on four threads of a shared machine, with a peak of 15.5 GB in
-detailed routing. inr_alu at 4 lanes took 21 minutes on eight threads of an otherwise idle machine, and inr_track 65 minutes. Before its narrowing flags were registered, inr_alu closed at +71.9 ps WC setup.
-inr_track was laid out before its decision stage was split into parts and
-before its context stage selected narrow views of each context source in
-place of the whole context. A Yosys miter of the old and the new decision
-module over all their inputs found them equivalent, but the unit has not been
-laid out again (it now synthesizes to 26,300 cells, 3,387 more than the
-layout's).
+inr_ctx is laid out at 25% utilization with wider macro halos and routing up
+to M9, as the bank is, and took 2 hours 11 minutes on four threads of a shared
+machine, with a peak of 15.5 GB in detailed routing. inr_alu at 4 lanes took 21
+minutes on eight threads of an otherwise idle machine. Before its narrowing
+flags were registered, inr_alu closed at +71.9 ps WC setup. inr_csr,
+inr_egress_window, inr_track and inr_fault were laid out on this tree, one at
+a time on six threads of an 8-core machine that ran only unit and top-level
+test builds beside them. They took 4, 95, 23 and 15 minutes, with peaks of
+2.8, 14.8, 10.4 and 8.5 GB. inr_egress_window is laid out at 25% utilization,
+because it has few cells for its 9,458 port bits.
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
@@ -297,7 +297,7 @@ table and reports a listed test that fails as a known issue.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed: inr_fault, inr_csr (before its AXI4-Lite responses gained a reset), inr_ctx, inr_alu (4 lanes), inr_track (before its decision stage was split and its context views were added), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack (see the layout table). inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_egress_window (4 beats) finished global routing with +13.9 ps setup slack at WC on global-routing parasitics and no hold violation, and was stopped in its first minute of detailed routing so that CI could run alone. inr_xbar (one-entry queues) and inr_ingress_align have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track and inr_fault. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues) and inr_ingress_align have not been routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
@@ -314,5 +314,7 @@ table and reports a listed test that fails as a known issue.
 | Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate in `make test TESTCASE=test_loss_recovery SEED=5`), and two races are widened to 256 cycles: a duplicate against the end of the multicast, and a timer packet that the engine sent against a header still waiting for the event pipeline (a retransmit request to a child whose contribution's first beat had been taken 98 cycles earlier, at the default seed). The specification gives no bound on this wait |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Owner at a poison lookup | A poison event has no handshake, so the pipe bench bounds its owner lookup to a window of cycles and accepts any owner that the table held in it. When the slot's owner is written inside that window, either owner passes, so a lookup one or two cycles off would not be caught there |
-| Allocation race window | `pipe::test_alloc_meets_release` accepts either outcome for a contribution offered up to about 15 cycles after the release of the last slot, wider than the cycles in which the outcome depends on timing. It checks that outcomes are monotonic in the offset and that both occur |
+| Allocation race window | The slot return offset is checked exactly only with no other release event waiting: at the ports by `top::test_slot_return_offset` (14 cycles after an ABORT's first beat), and at the pipe bench by `pipe::test_alloc_boundary` (14 cycles after a retention expiry, 7 after a late send-done). With release events queued the specification gives no figure, and `pipe::test_alloc_meets_release` accepts either outcome up to about 15 cycles after the release |
+| Retry bound after an egress hold | `Inr.hold_egress()` lifts the reference model's bound on when retry and abort packets may leave for the rest of the test, including after the hold ends, so a timer packet that leaves late after a hold ends is not caught in the tests that hold the egress |
+| Late-bind reach at other seeds | `egress::test_context_exhaustion` checks that a send bound late from the pending queue reads a beat that is not yet final. Its random timing reaches that case at the bench's own seed, but not at seeds 104, 106, 108 and 109 (`make test BENCH=egress SEED=104`), where its reach check fails while every data and protocol check passes |
 | Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
