@@ -127,8 +127,8 @@ table.
 |---|---|---|
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
-| Tests | `make test` | 260 bench tests and 123 model tests pass, none fail |
-| Coverage | `make coverage-report` | 98.9% of line points (746 of 754) and 99.3% of branch points (955 of 962), all 202 cover-point bins hit |
+| Tests | `make test` | 269 bench tests and 123 model tests pass, none fail |
+| Coverage | `make coverage-report` | 98.9% of line points (749 of 757) and 99.3% of branch points (955 of 962), all 202 cover-point bins hit |
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
@@ -154,12 +154,12 @@ runs its named test, recording the outcome of each row in the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight otherwise idle cores,
-it took 617 s: `make lint` 23 s, `make elab` 69 s (in parallel), `make
-test` 272 s (260 bench tests and 123 model tests passed, none failed), `make
-coverage-report` 4 s, `make formal` 197 s (32 tasks passed) and `make
-mutants` 104 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
+it took 695 s: `make lint` 24 s, `make elab` 68 s (in parallel), `make
+test` 286 s (269 bench tests and 123 model tests passed, none failed), `make
+coverage-report` 4 s, `make formal` 245 s (32 tasks passed) and `make
+mutants` 118 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
 (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier release with
-31 fewer bench tests and 48 fewer model tests, took 3,587 s (59.8 minutes).
+40 fewer bench tests and 48 fewer model tests, took 3,587 s (59.8 minutes).
 
 The unit figures of `make coverage-report` in that run are listed in the
 following table.
@@ -168,17 +168,17 @@ following table.
 |---|---|---|
 | inr_alu | 64 of 68 (94.1%) | 46 of 46 (100.0%) |
 | inr_bank | 104 of 104 (100.0%) | 112 of 114 (98.2%) |
-| inr_ingress | 87 of 87 (100.0%) | 137 of 138 (99.3%) |
+| inr_ingress | 88 of 88 (100.0%) | 139 of 140 (99.3%) |
 | inr_xbar | 7 of 7 (100.0%) | 6 of 6 (100.0%) |
 | inr_egress | 142 of 142 (100.0%) | 230 of 230 (100.0%) |
 | inr_ctx | 32 of 32 (100.0%) | 36 of 36 (100.0%) |
 | inr_slot | 44 of 44 (100.0%) | 86 of 86 (100.0%) |
 | inr_track | 142 of 143 (99.3%) | 158 of 162 (97.5%) |
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
-| inr_fault | 19 of 19 (100.0%) | 28 of 28 (100.0%) |
+| inr_fault | 21 of 21 (100.0%) | 26 of 26 (100.0%) |
 | inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
 | shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
-| whole design | 746 of 754 (98.9%) | 955 of 962 (99.3%) |
+| whole design | 749 of 757 (98.9%) | 955 of 962 (99.3%) |
 
 `make synth` synthesized the full design at 512 slots with the flow's area
 script, on the tree before the narrowing flags were registered in the ALU, in 1 hour 19 minutes, with a peak of 7.5 GB. The timing
