@@ -555,18 +555,21 @@ class Inr:
                 return []
             await self.edge
         records = []
-        while True:
-            head = await self.read(Reg.FAULT_HEAD0)
-            if not head >> 31:
-                break
-            second = await self.read(Reg.FAULT_HEAD1)
-            third = await self.read(Reg.FAULT_HEAD2)
-            await self.write(Reg.FAULT_POP, 1)
-            record = (head >> 24 & 0x1F, head & 0x3FF, second & 0xFFFF, second >> 16 & 0x1FF, third & 0x3F)
+        while (record := await self.pop_record()) is not None:
             records.append(record)
             assert len(records) <= 64 + 4 * SLICES, "fault queue never empties"
         self.fault_log += records
         return records
+
+    async def pop_record(self):
+        """Read and pop the head record as (kind, group, seq, slot, rank), or None if the queue is empty."""
+        head = await self.read(Reg.FAULT_HEAD0)
+        if not head >> 31:
+            return None
+        second = await self.read(Reg.FAULT_HEAD1)
+        third = await self.read(Reg.FAULT_HEAD2)
+        await self.write(Reg.FAULT_POP, 1)
+        return (head >> 24 & 0x1F, head & 0x3FF, second & 0xFFFF, second >> 16 & 0x1FF, third & 0x3F)
 
     def fault_problems(self) -> list:
         remaining = list(self.fault_log)

@@ -446,12 +446,9 @@ async def pop_all(inr: Inr) -> list:
     records = []
     level = await inr.read(Reg.FAULT_LEVEL)
     while level:
-        head = await inr.read(Reg.FAULT_HEAD0)
-        assert head >> 31, f"FAULT_HEAD0 not valid with FAULT_LEVEL {level}"
-        second = await inr.read(Reg.FAULT_HEAD1)
-        third = await inr.read(Reg.FAULT_HEAD2)
-        await inr.write(Reg.FAULT_POP, 1)
-        records.append((head >> 24 & 0x1F, head & 0x3FF, second & 0xFFFF, second >> 16 & 0x1FF, third & 0x3F))
+        record = await inr.pop_record()
+        assert record is not None, f"FAULT_HEAD0 not valid with FAULT_LEVEL {level}"
+        records.append(record)
         after = await inr.read(Reg.FAULT_LEVEL)
         assert after == level - 1, f"FAULT_LEVEL went from {level} to {after} at pop {len(records)}"
         level = after

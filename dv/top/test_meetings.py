@@ -944,15 +944,7 @@ async def test_egress_order_one_operation(dut):
     inr.hold_egress()
     for port in (a, b):
         await inr.contribute(port=port, gid=700, seq=0, data=values(port, 0, ORDER_COUNT))
-    start = inr.cycle
-    held = None
-    while held is None:
-        assert inr.cycle - start < TRANSIT * 4, "multicast never reached an egress"
-        await inr.cycles(1)
-        held = port_holding(inr, 700)
-    for sink in inr.sinks:
-        if sink.index != held:
-            sink.backpressure.on_probability = 1.0
+    held = await held_port(inr, 700)
 
     # Duplicates while it is held are dropped
     for port in (a, b):
