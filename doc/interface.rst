@@ -206,13 +206,14 @@ The element count equals the operation's element count          COUNT_MISMATCH
 
 A framing error after the first beat (a beat other than the last that is not
 full, or TKEEP not contiguous on the last beat) is found after the header has
-been handled. The packet is counted and recorded as HDR_LENGTH and cut before
-that beat. It is then truncated if the bytes it kept end before its element
-count.
+been handled. A packet that passed the ingress checks is counted and recorded
+as HDR_LENGTH, cut before that beat, and then truncated if the bytes it kept
+end before its element count. A packet that failed them gets no second record.
 
 The element count of an operation is set by its first accepted
-contribution. Type, operator and count are checked only for CONTRIBUTION and
-RESULT.
+contribution, and it is checked only while the operation holds a slot
+(COLLECT, UPWAIT or RETAIN). Type, operator and count are checked only for
+CONTRIBUTION and RESULT.
 
 A packet whose payload ends before its element count is truncated. The
 ingress pads the operation up to its element count with beats marked as
@@ -572,9 +573,9 @@ Query    any              Status OK with the group state
 A CLOSING group opens no new operation. Open operations finish or abort under
 the normal retry bound, and retained and aborted entries run to their normal
 release. When no entry holds a slot or is ABORTED, the closed period starts.
-For one retention time every packet for the group is answered with a stale
-NACK and fault STALE. The group then becomes FREE, and its quota returns to
-the pool.
+For one retention time every packet for the group that passes the header
+checks is answered with a stale NACK and fault STALE. The group then becomes
+FREE, and its quota returns to the pool.
 
 Register Map
 ============
@@ -592,8 +593,8 @@ Offset   Name              Access  Reset         Fields
 0x010    TIMEOUT           RW      4096          Retransmission timeout in cycles. Writes below
                                                  1,024 store 1,024
 0x014    RETRIES           RW      3             3:0 retry budget. Values above 3 act as 3
-0x018    RETENTION         RW      16384         Retention time in cycles. Writes below 1,024
-                                                 store 1,024
+0x018    RETENTION         RW      16384         Retention time in cycles. Writes below four
+                                                 times TIMEOUT are refused (Timers)
 0x020    IRQ_STATUS        RO      0             0 fault queue not empty
 0x024    IRQ_ENABLE        RW      0             0 interrupt enable
 0x100    GRP_ID            RW      0             9:0 group

@@ -51,7 +51,7 @@
 #define INR_RESET_GRP_QUOTA            0u
 #define INR_RESET_GRP_BASE             0u
 
-/* TIMEOUT and RETENTION store this value for any write below it */
+/* Lower limit of TIMEOUT and RETENTION, applied to a write before the rule below */
 #define INR_MIN_TIME                   1024u
 
 /* A write that leaves RETENTION below this many TIMEOUTs answers SLVERR */

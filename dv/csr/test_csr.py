@@ -276,7 +276,7 @@ async def test_access_types(dut):
 
 @cocotb.test()
 async def test_clamping(dut):
-    """TIMEOUT and RETENTION store 1,024 for any write below it."""
+    """TIMEOUT stores 1,024 for any write below it, and RETENTION refuses a write below four timeouts."""
     bench = CsrBench(dut, SEED + 2)
     await bench.start()
     rng = bench.rng
@@ -1057,12 +1057,11 @@ def spec_codes():
     add("INR_GROUP_", code_list(spec_sentence(section, r"Group states are ([^.]*)\.")),
         "Register Map, group states")
 
-    floors = {register: re.search(r"Writes below ([\d,]+) store ([\d,]+)", registers[register])
-              for register in ("TIMEOUT", "RETENTION")}
-    assert all(floors.values()), "TIMEOUT or RETENTION gives no lower limit"
-    stored = {int(match.group(2).replace(",", "")) for match in floors.values()}
-    assert len(stored) == 1, f"TIMEOUT and RETENTION give different lower limits {stored}"
-    add("INR_", {"MIN_TIME": stored.pop()}, "Register Map, TIMEOUT and RETENTION")
+    floor = re.search(r"Writes below ([\d,]+) store ([\d,]+)", registers["TIMEOUT"])
+    assert floor, "TIMEOUT gives no lower limit"
+    add("INR_", {"MIN_TIME": int(floor.group(2).replace(",", ""))}, "Register Map, TIMEOUT")
+    assert re.search(r"Writes below four\s+times TIMEOUT are refused", registers["RETENTION"]), \
+        "RETENTION gives no refusal rule"
 
     # Timers
     ratio = spec_sentence(spec_section(lines, "Timers"), r"RETENTION must be at least (\w+) times TIMEOUT")
