@@ -125,7 +125,10 @@ module inr_egress
     end
   end
 
-  // The pending head is older, so it binds first. A replay or resend that
+  // The pending head is older, so it binds first. In the cycle after a head
+  // binds the next is still being fetched, so a new send may bind ahead of
+  // it. No order is lost, because a send that must follow another is
+  // requested only after that one has left. A replay or resend that
   // finds no context is checked against the registered count, so a retry
   // leaving the queue in the same cycle does not make room for it yet.
   assign retry_kind = is_retry(i_send.kind);
