@@ -83,6 +83,7 @@ class EgressBench:
         self.done_cycles = []
         self.driven = {}
         self.fresh_checks = {}
+        self.not_final_reads = []
 
     def error(self, text):
         if len(self.errors) < 40:
@@ -529,6 +530,7 @@ class EgressBench:
             }
         else:
             self.stats["reads_not_final"] += 1
+            self.not_final_reads.append((self.now, slot, beat))
             response = {
                 "tag": request["tag"], "beat": beat, "final": 0,
                 "poison": self.rng.getrandbits(1), "flags": self.rng.getrandbits(4),

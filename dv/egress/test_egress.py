@@ -168,6 +168,70 @@ async def test_replay_resend(dut):
     await finish(bench)
 
 
+# Late-bind rounds. LATE_EVENTS must stay well above RELEASE, so the waiting
+# sends bind while the rest of their slots is still unwritten.
+LATE_EVENTS = 200      # first owed event, cycles after the request
+RELEASE     = (20, 60) # port release, cycles after the last request
+
+
+async def late_bind_round(bench, pool, monitor):
+    """Stalled ports hold every context while a partial and a root multicast wait
+    in the pending queue with part of their slots written. The ports are released
+    at a chosen cycle, well before the rest of the slots is written."""
+    rng = bench.rng
+
+    # Every context bound to a send stuck behind TREADY
+    bench.tready_prob = [0.0] * m.PORTS
+    for _ in range(m.SEND_CONTEXTS):
+        data_send(bench, pool, m.SEND_UP_PARTIAL, rng.randint(1, 64), start=2)
+
+    # Waiting sends, some beats final while queued and the rest long after
+    waiting = []
+    for kind in rng.sample((m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST), 2):
+        slot = pool.take()
+        bench.new_image(slot, rng.randrange(16), flag_rate=0.2)
+        elements = rng.choice((300, 777, 1024))
+        request = bench.request(kind, slot, bench.images[slot].gen, elements,
+                                dtype=rng.choice(DATA_TYPES if kind == m.SEND_UP_PARTIAL
+                                                 else WIDE_TYPES),
+                                op=rng.randrange(3))
+        beats = rng.sample(range(m.beats_of(elements)), m.beats_of(elements))
+        early = rng.randint(1, len(beats) - 1)
+        plan = [(1 + index, beat) for index, beat in enumerate(beats[:early])]
+        offset = LATE_EVENTS
+        for beat in beats[early:]:
+            plan.append((offset, beat))
+            offset += rng.randint(1, 2)
+        bench.queue_send(request, plan)
+        waiting.append(request)
+    while bench.send_queue or any(bench.pipe):
+        await cycles(bench, 1)
+
+    # Release the ports
+    await cycles(bench, rng.randint(*RELEASE))
+    release = bench.now
+    for request in waiting:
+        if request.key() in monitor.cycles:
+            bench.error(f"{m.KIND_NAMES[request.kind]} {request.key()} bound before the "
+                        f"ports were released")
+    bench.tready_prob = [1.0] * m.PORTS
+    await bench.drain()
+
+    # Each waiting send bound after the release and read a beat not yet final
+    for request in waiting:
+        label = f"{m.KIND_NAMES[request.kind]} {request.key()}"
+        bound = monitor.cycles.get(request.key())
+        if bound is None or bound <= release:
+            bench.error(f"{label} bound at cycle {bound}, not after the release at {release}")
+            continue
+        polled = [cycle for cycle, slot, _ in bench.not_final_reads
+                  if slot == request.slot and cycle >= bound]
+        if not polled:
+            bench.error(f"late-bound {label} read no beat that was not final yet")
+        bench.dut._log.info(f"{label}: bound at {bound}, released at {release}, "
+                            f"{len(polled)} reads not final")
+
+
 @cocotb.test()
 async def test_context_exhaustion(dut):
     """More sends than contexts: the rest wait in the pending queue and poll the bank."""
@@ -177,6 +241,13 @@ async def test_context_exhaustion(dut):
         kind = (m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST, m.SEND_RESULT_MCAST)[index % 3]
         data_send(bench, pool, kind, 1024, order=bench.rng.choice(("in_order", "local")),
                   start=20 + 3 * index, gap=(1, 2), flag_rate=0.1)
+    await finish(bench)
+
+    # Late binds placed while their slots are still being written
+    monitor = BindMonitor(bench)
+    for _ in range(3):
+        await late_bind_round(bench, pool, monitor)
+    monitor.running = False
     await finish(bench)
     if bench.stats["reads_not_final"] == 0:
         bench.error("no late-bound send polled a beat that was not final yet")
@@ -240,6 +311,7 @@ class BindMonitor:
     def __init__(self, bench):
         self.bench = bench
         self.keys = []
+        self.cycles = {}
         self.running = True
         cocotb.start_soon(self.run())
 
@@ -249,7 +321,9 @@ class BindMonitor:
             await FallingEdge(dut.i_clk)
             if int(dut.i_rst_n.value) and int(dut.crc_stage_valid_r.value):
                 request = m.unpack(m.SEND_REQ_FIELDS, int(dut.crc_stage_req_r.value))
-                self.keys.append((request["group"], request["seq"]))
+                key = (request["group"], request["seq"])
+                self.keys.append(key)
+                self.cycles[key] = self.bench.now
 
 
 async def retry_burst(bench, pool, retries, phase_every):

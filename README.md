@@ -320,5 +320,4 @@ table and reports a listed test that fails as a known issue.
 | Owner at a poison lookup | A poison event has no handshake, so the pipe bench bounds its owner lookup to a window of cycles and accepts any owner that the table held in it. When the slot's owner is written inside that window, either owner passes, so a lookup one or two cycles off would not be caught there |
 | Allocation race window | The slot return offset is checked exactly only with no other release event waiting: at the ports by `top::test_slot_return_offset` (14 cycles after an ABORT's first beat), and at the pipe bench by `pipe::test_alloc_boundary` (14 cycles after a retention expiry, 7 after a late send-done). With release events queued the specification gives no figure, and `pipe::test_alloc_meets_release` accepts either outcome up to about 15 cycles after the release |
 | Retry bound after an egress hold | `Inr.hold_egress()` lifts the reference model's bound on when retry and abort packets may leave for the rest of the test, including after the hold ends, so a timer packet that leaves late after a hold ends is not caught in the tests that hold the egress |
-| Late-bind reach at other seeds | `egress::test_context_exhaustion` checks that a send bound late from the pending queue reads a beat that is not yet final. Its random timing reaches that case at the bench's own seed, but not at seeds 104, 106, 108 and 109 (`make test BENCH=egress SEED=104`), where its reach check fails while every data and protocol check passes |
 | Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
