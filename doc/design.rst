@@ -487,7 +487,7 @@ inr_track_decide_slot       Send-done, truncation and memory-error events,
                             slot release
 inr_track_decide_timer      Retry, abort, retention and group deadlines, group
                             check
-inr_track_decide_command    Create and destroy
+inr_track_decide_command    Create, destroy and query
 ==========================  ==================================================
 
 Every part starts from the same default outputs and returns a verdict
@@ -611,7 +611,8 @@ returned therefore gets the slot or a no-slot NACK, depending on the cycle in
 which it is granted. In the pipeline bench, with the slot let go by a
 retention expiry and nothing else in flight, a contribution offered 14 or
 more cycles after the timer event got the slot and one offered earlier got
-the NACK (make test BENCH=pipe, pipe::test_alloc_meets_release).
+the NACK (make test BENCH=pipe, pipe::test_alloc_meets_release and
+pipe::test_alloc_boundary).
 
 Slot events
 -----------
@@ -681,11 +682,13 @@ Egress
 Eight send contexts serve the four egress ports, two per port. A send request
 takes a free context at once or waits in a pending-send queue of 576 entries.
 Final-beat events from the banks are matched on slot and generation against
-the bound contexts. An upward partial or a result multicast sends its header
-at once and each beat as its final event arrives, with an eight-beat window
-per port, and reads back the beats that it missed. A root multicast waits
-until every beat is final and then reads the result back. Send-done reports
-go to the event pipeline through a 16-entry queue.
+the bound contexts. An upward partial or a result multicast starts its
+packet at once and sends each beat as its final event arrives, with an
+eight-beat window per port, and reads back the beats that it missed. Its
+header leaves in the first output beat, which waits for the slot beats that
+fill it. A root multicast waits until every beat is final and then reads the
+result back. Send-done reports go to the event pipeline through a 16-entry
+queue.
 
 Pending sends
 -------------
@@ -1030,8 +1033,9 @@ The registers behind ``o_irq`` and the ready and valid outputs of inr_top
 clear only at the first reset edge. Each of these outputs is therefore ANDed
 with ``i_rst_n`` (in inr_csr for the AXI4-Lite port, in inr_top for the
 others), so it is low in every cycle of reset, the first one included.
-The handshakes between units are not gated. Every unit is reset in the same
-cycle, so a transfer that two units make in the first cycle of reset is
+The handshakes between units are not gated, except the ready outputs of the
+banks and the fault unit's ready to the ingresses. Every unit is reset in the
+same cycle, so a transfer that two units make in the first cycle of reset is
 cleared at its end, and a RAM written in that cycle is swept after reset or
 read only behind pointers or valid bits that reset clears. The pipeline bench offers every input in
 every cycle of reset, checks that the units are quiet from the second cycle
@@ -1435,6 +1439,15 @@ The egress proofs replace the four ports with a model that keeps the real
 send contexts and takes its timing choices freely, so it allows more orders
 than the ports can produce.
 
+``make formal`` also runs three cover tasks with the harnesses and sizes of
+the proofs above, and fails if any cover property is not reached.
+inr_track.reach (depth 8) reaches a completion of more than one child in the
+decision stage. inr_track.pipe_reach (depth 12) reaches the same through the
+whole stage, and the next sequence number opening at the watched operation's
+window entry. inr_retx.cover (depth 36) reaches a fire, a late fire, the
+abort that ends a retry chain and the event of a deadline in the cycle after
+the arm that replaces it.
+
 Code Coverage
 -------------
 
@@ -1488,5 +1501,5 @@ Budgets
 
 The throughput and latency targets, and the figures measured for them, are in
 the README's results table. The latency is budgeted as about 10 cycles
-for header checks and the event pipeline, 2 for the crossbar, 13 in the bank
+for header checks and the event pipeline, 2 for the crossbar, 14 in the bank
 and 5 in the egress.

@@ -241,7 +241,7 @@ bench and test, or the run, that covers the finding, in the form
      - Medium
      - A send is reported finished when its last beat is transferred at
        TLAST, so data complete stays clear until then.
-     - ``top::test_parent_retx_every_state``, ``top::test_model_cases``
+     - ``top::test_parent_retx_every_state``, ``egress::test_done_after_last_beat``
    * - 24
      - Forty duplicates of a retained operation meet an egress with every
        send context busy. Dropped replays are counted in REPLAYS as well as
@@ -310,7 +310,7 @@ bench and test, or the run, that covers the finding, in the form
      - The bank holds the written word for one cycle and replaces the read
        data with it when the addresses matched.
      - ``bank::test_read_back_meets_merge_write``,
-       ``bank::test_merge_meets_scrub_write``, ``top::test_loss_recovery``
+       ``bank::test_read_back_meets_first_write``, ``bank::test_merge_meets_scrub_write``
    * - 32
      - A merge issued one to nine cycles behind a read-back that repairs the
        same word finds the same error, so the error is counted twice and the
