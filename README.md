@@ -24,6 +24,11 @@ AXI4-Lite register port and one interrupt, on one clock specified at 575 MHz.
                               ^                    <--read-back---
 ```
 
+The return paths are left out of the drawing: send-done reports from the
+egress to the event pipeline, slot frees to the banks, poison and truncation
+events to inr_slot, command responses to inr_csr, the timer settings to
+inr_retx, and the faults and counters of every unit to inr_fault.
+
 ## Features
 
 The following are built and exercised by the tests named in the results
@@ -36,16 +41,17 @@ below.
   beats.
 - A 4x4 crossbar with one queue per ingress and round-robin arbitration per
   bank.
-- Four banks of 512 slots, (72,64) Hsiao SECDED per lane pair with a separate
-  code over the metadata, beat-valid bits, generations checked at entry and at
+- 512 slots of 32 beats, each slot striped by beat over four banks, (72,64)
+  Hsiao SECDED per lane pair with a separate code over the metadata, beat-valid bits, generations checked at entry and at
   write-back, and a read-modify-write pipeline that forwards results to
   colliding beats from a 16-entry collision queue.
-- Every memory over 4,096 bits tiled from the ASAP7 register-file macros
+- Every RAM over 4,096 bits tiled from the ASAP7 register-file macros
   (fakeregfile 128x64, 64x64 and 32x46) inside `inr_ram_1r1w`, whose read
   data is defined only in the cycle after a read and undefined for a read of
   the row written in the same cycle. The project's simulation models of the
   macros in `rtl/macros` return random data in both cases, and every unit
-  meets the rule with its own bypass, hold register or issue rule.
+  meets the rule with its own bypass, hold register or issue rule. The egress
+  keeps its beat windows, output queues and final-beat events in flops.
 - A 32-lane ALU: FP32 sum (round to nearest even, subnormals kept), FP32 min
   and max, INT32 wrapping sum, min and max.
 - Downward results narrowed at the egress to BF16, FP16, E4M3 and E5M2 with
@@ -71,12 +77,17 @@ below.
 
 ## Documents
 
-- `doc/interface.rst`: the specification of everything seen at the ports and
-  registers.
-- `doc/design.rst`: the microarchitecture by unit.
-- `doc/design_review.rst`: the review findings, their fixes and the tests that
-  cover them.
+- Coonoor-INR Interface Specification (`doc/interface.rst`): everything seen
+  at the ports and registers.
+- Coonoor-INR Design Description (`doc/design.rst`): the microarchitecture by
+  unit, and the test plan.
+- Coonoor-INR Design Review Findings (`doc/design_review.rst`): the review
+  findings, their fixes and the tests that cover them.
 - `model/README.rst`: the Murphi models of the protocol and the event pipeline.
+- `sw/inr_regs.h`: the register map for software, checked against the
+  specification by the csr bench.
+- `dv/tests/cases`: the models' counterexamples, replayed by
+  `top::test_model_cases`.
 
 ## Running
 
@@ -95,30 +106,31 @@ seed, the mutant table, the SymbiYosys proofs, line, branch and cover-point
 coverage, the Murphi models, synthesis with timing before placement, and the
 layout flow of one unit. `make netlist UNIT=inr_top TOP_SIZE=reduced`
 synthesizes inr_top with 64 slots and four-beat egress windows for `make
-xstart` and `make netlist-test`. The benches need Verilator 5.052, slang, Yosys with
-read_slang, SymbiYosys, eqy and the Python packages in
-`dv/requirements.txt`. Synthesis and layout use OpenROAD-flow-scripts in
-`$FLOW_HOME`.
+xstart` and `make netlist-test`. The checks need Verilator 5.052, slang,
+Yosys with read_slang, SymbiYosys, eqy and the Python packages in
+`dv/requirements.txt`. `make model` needs rumur and a C compiler, and the
+netlist runs need Icarus Verilog and the ASAP7 cell models. Synthesis and
+layout use OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 ## Results
 
-The figures below were measured on this tree by the make targets named
-beside them. The throughput tests use the load of the requirements: 64
+The figures below were measured by the make targets named beside them, on
+this tree unless the row says otherwise. The throughput tests use the load of the requirements: 64
 children on ports 0 to 63 in 16 groups of four, each group's children on four
 slices, 4 KiB FP32 contributions (2 KiB of BF16) on every ingress, egress
 always ready, averaged over 20,000 cycles.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,178 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,173 | `make test TESTCASE=test_throughput` |
-| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test TESTCASE=test_throughput` |
-| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,790 | `make test TESTCASE=test_throughput_nonroot` |
-| Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 35 | `make test TESTCASE=test_latency` |
+| FP32 throughput at the root, children in lockstep | at least 2,783 payload bits per cycle | 3,178 | `make test BENCH=top TESTCASE=test_throughput` |
+| FP32 throughput at the root, random start offsets | at least 2,783 payload bits per cycle | 3,173 | `make test BENCH=top TESTCASE=test_throughput` |
+| BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test BENCH=top TESTCASE=test_throughput` |
+| FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,790 | `make test BENCH=top TESTCASE=test_throughput_nonroot` |
+| Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 35 | `make test BENCH=top TESTCASE=test_latency` |
 | Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
-| Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar` |
-| Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar` |
-| Bank, four beats per word in lockstep | one beat per cycle | 1.000 | `make test BENCH=bank` |
+| Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar TESTCASE=test_throughput_lockstep` |
+| Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar TESTCASE=test_throughput_random_offsets` |
+| Bank, four beats per word in lockstep | one beat per cycle | 1.000 | `make test BENCH=bank TESTCASE=test_lockstep_rate` |
 
 The sign-off checks of the requirements gave the results in the following
 table.
@@ -129,9 +141,9 @@ table.
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
 | Tests | `make test` | 269 bench tests and 123 model tests pass, none fail |
 | Coverage | `make coverage-report` | 98.9% of line points (749 of 757) and 99.3% of branch points (955 of 962), all 202 cover-point bins hit |
-| Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of `doc/design.rst` |
+| Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
-| Full-design synthesis | `make synth` | 1,911,821 cells and 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
+| Full-design synthesis | `make synth` | 1,911,821 cells before buffering and 2,190,806 after, 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
 | Layout | `make pnr UNIT=...` | Fourteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), five of them on this tree. inr_slot, inr_bank at 64 slots and inr_xbar are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` of this tree (64 slots, four-beat egress windows, 1,452,172 cells including 649 RAM macros), in Icarus with the ASAP7 cell models and the project's macro models. Its 1,883 cycles, the same count as in RTL simulation, took 395 s to compile and 755 s to simulate. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow. With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
@@ -145,7 +157,8 @@ AXI4-Lite handshake rules bound to every port of `inr_top`. `make formal`
 proves ordering, exclusive slot ownership, exactly-once acceptance and
 completion, no lost update in the bank, deadline progress and one send-done
 per send request at small sizes, each property also a concurrent assertion
-that the unit's bench binds. The test plan of `doc/design.rst` lists the
+that the unit's bench binds. The test plan of the Coonoor-INR Design
+Description lists the
 tests, cover points, proofs and their bounded depths, and the coverage
 exclusions with their reasons. `make mutants` applies each row of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and
@@ -295,19 +308,20 @@ detailed routing.
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, or a feature that is
-not built yet. Tests are named as `bench::test`. The test runner reads this
-table and reports a listed test that fails as a known issue.
+Each line is a target that is missed, a part not laid out or synthesized, or
+a limit of a check. A failing test would be listed with `bench::test` as its
+item, which the test runner reads to report it as a known issue, and none is
+listed now.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault and inr_ingress_align. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics, and was stopped at the start of detailed routing for want of time, so it is not routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the shared 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault and inr_ingress_align. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics, and was stopped at the start of detailed routing for want of time, so it is not routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
-| Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO, fault-queue, pending-send and send-done proofs cover depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
+| Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO proofs cover depths 2 to 4, the fault-queue and send-done proofs depths 2 and 4, and the pending-send proofs depths 2 and 3, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
 | Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications |
 | Words after a memory error | The flags and data of a word after an uncorrectable memory error are not specified, because the operation ends with the discard flag, and no bench checks them |
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
