@@ -318,7 +318,7 @@ listed now.
 | Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault and inr_ingress_align. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics, and was stopped at the start of detailed routing for want of time, so it is not routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
-| inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and 631 macros, and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
+| inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
 | Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO proofs cover depths 2 to 4, the fault-queue and send-done proofs depths 2 and 4, and the pending-send proofs depths 2 and 3, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
