@@ -1236,7 +1236,8 @@ Events on a reused slot            top::test_truncation_meets_reallocation,
 Parent control packets             top::test_parent_control, top::test_root_control,
                                    top::test_parent_retx_every_state, top::test_nack_after_abort
 Retries and abort deadlines        top::test_retry_deadlines, top::test_retry_budget,
-                                   top::test_retry_while_freeing, retx::test_retry_and_abort
+                                   top::test_retry_while_freeing, retx::test_retry_and_abort,
+                                   retx::test_deadline_windows, retx::test_lost_turn
 Recovery from loss                 top::test_loss_recovery, top::test_resend_crosses_result,
                                    top::test_duplicate_crosses_parent_result
 Replays and resends waiting        top::test_replay_burst_stalled, top::test_replay_waiting_limit,
@@ -1253,7 +1254,7 @@ Faults, counters and interrupt     top::test_faults_and_counters, top::test_stal
                                    pipe::test_control_drops_in_a_burst,
                                    top::test_counter_read_meets_increment,
                                    top::test_fault_record_meets_pop, top::test_header_errors_meet,
-                                   top::test_header_error_burst
+                                   top::test_header_error_burst, ingress::test_fault_lost
 Registers and timer rule           top::test_registers, top::test_retention_rule,
                                    csr::test_reset_values, csr::test_retention_rule,
                                    csr::test_read_meets_write

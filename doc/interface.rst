@@ -502,8 +502,9 @@ early, so its event reaches the event pipeline at most one visit period before
 the nominal deadline, and no later than it while the timer's event output is
 free. Every cycle in which that output is held by the event pipeline or
 carries an event of the other wheel can delay the event by up to three more
-cycles, because the wheel steps back to the entry that could not leave. A
-value of 2^31 cycles or
+cycles, because the wheel steps back to the entry that could not leave.
+These cycles are counted from one visit period plus the event latency before
+the nominal deadline until the event. A value of 2^31 cycles or
 more is treated as 2^31 - 1. A retry deadline that fires is re-armed at the
 previous deadline plus the timeout in force when it fires, unless an arm or
 disarm of the same slot replaces it in that cycle. Group deadlines never

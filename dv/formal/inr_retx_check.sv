@@ -67,6 +67,14 @@ module inr_retx_check
     return key < SLOT_DEPTH ? longint'(SLOT_DEPTH) : longint'(GROUP_DEPTH);
   endfunction
 
+  function automatic logic other_wheel(input int key);
+    return (o_timer.kind == TIMER_GROUP) != (key >= SLOT_DEPTH);
+  endfunction
+
+  function automatic logic in_window(input int key, input longint remaining);
+    return remaining <= period_of(key) + EVENT_LATENCY;
+  endfunction
+
   // ============================================================================
   // Reference deadlines
   // ============================================================================
@@ -106,9 +114,12 @@ module inr_retx_check
     end
   end
 
-  // Every cycle with an event shown after a deadline's earliest point may
-  // hold its wheel back by one rewind. A retry round that fires late passes
-  // its count on, because the next round is due from the late deadline.
+  // A cycle after a deadline's earliest point may hold its wheel back by one
+  // rewind when the output is held or carries the other wheel's event. A retry
+  // round is due one timeout after the previous deadline, not after a late
+  // fire, so its count starts again at the re-arm. A round whose earliest
+  // point has already passed keeps the count, which then also holds cycles
+  // from before that point.
   always_comb begin
     overdue     = 1'b0;
     overdue_key = 0;
@@ -132,7 +143,11 @@ module inr_retx_check
       // Time and busy cycles
       for (int key = 0; key < ENTRIES; key++) begin
         until_q[key] <= until_q[key] - 1;
-        if (o_timer_valid && until_q[key] <= period_of(key) + EVENT_LATENCY) begin
+        if (o_timer_valid && (!i_timer_ready || other_wheel(
+                key
+            )) && in_window(
+                key, until_q[key]
+            )) begin
           busy_q[key] <= busy_q[key] + 1;
         end
       end
@@ -141,6 +156,9 @@ module inr_retx_check
       if (issued && event_key < ENTRIES && event_live) begin
         if (event_kind == TIMER_RETRY) begin
           until_q[event_key] <= event_until - 1 + limited(fire_timeout_r);
+          if (!in_window(event_key, event_until - 1 + limited(fire_timeout_r))) begin
+            busy_q[event_key] <= 0;
+          end
           if (round_q[event_key] == 2'd2) kind_q[event_key] <= TIMER_ABORT;
           round_q[event_key] <= round_q[event_key] + 1'b1;
         end else begin

@@ -207,6 +207,7 @@ class PacketResult:
     header: dict = None
     fault: tuple = None
     late_fault: tuple = None
+    late_fault_beat: int = None
     counts: dict = field(default_factory=dict)
     payload: bytes = b""
     elem_count: int = 0
@@ -267,10 +268,11 @@ def model_packet(beats):
 
     # Payload as received, cut at the first malformed beat
     received = bytearray(data0[HDR_BYTES:nbytes0])
-    for data, keep, last in beats[1:]:
+    for index, (data, keep, last) in enumerate(beats[1:], start=1):
         nbytes = bin(keep).count("1")
         if not contiguous(keep) or (not last and nbytes != BEAT_BYTES):
             result.late_fault = (FAULT_HDR_LENGTH,) + record
+            result.late_fault_beat = index
             result.counts["length"] = 1
             break
         received += data[:nbytes]

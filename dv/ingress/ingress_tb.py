@@ -15,6 +15,13 @@ from ingress_model import (
 
 CLOCK_NS = 2
 
+# Header-error record queue in front of the fault unit
+FAULT_DEPTH = 4
+
+# A beat's fault record is offered to its queue three cycles after the beat's
+# handshake: the input register and the two check stages
+FAULT_OFFER_DELAY = 3
+
 
 def value(signal):
     sampled = signal.value
@@ -56,6 +63,7 @@ class IngressBench:
         # Source
         self.frames = deque()
         self.current = None
+        self.current_fault_beat = None
         self.beat_index = 0
         self.source_valid = False
         self.accepted_beats = 0
@@ -69,6 +77,14 @@ class IngressBench:
         self.beats = deque()
         self.truncs = deque()
         self.faults = deque()
+
+        # Fault record queue
+        self.fault_offers = deque()
+        self.fault_level = 0
+        self.lost_next = False
+        self.lost_expected = 0
+        self.lost_seen = 0
+        self.lost_in_reset = 0
         self.expected_counts = {name: 0 for name, _ in COUNT_T.fields}
         self.counts = {name: 0 for name, _ in COUNT_T.fields}
         self.released = 0
@@ -118,15 +134,18 @@ class IngressBench:
     def send(self, beats):
         """Queue one packet and record what the model expects of it."""
         result = model_packet(beats)
-        self.frames.append(beats)
+        fault_beat = None
         for name, amount in result.counts.items():
             self.expected_counts[name] += amount
         if result.passed:
             self.headers.append(result)
             if result.late_fault:
                 self.faults.append(result.late_fault)
+                fault_beat = result.late_fault_beat
         else:
             self.faults.append(result.fault)
+            fault_beat = 0
+        self.frames.append((beats, fault_beat))
         self.packets_sent += 1
         return result
 
@@ -153,7 +172,7 @@ class IngressBench:
         # Source: hold a beat until it is taken
         if not self.source_valid:
             if self.current is None and self.frames:
-                self.current = self.frames.popleft()
+                self.current, self.current_fault_beat = self.frames.popleft()
                 self.beat_index = 0
             if self.current is not None and not (self.gap_prob and self.rng.random() < self.gap_prob):
                 data, keep, last = self.current[self.beat_index]
@@ -191,7 +210,12 @@ class IngressBench:
         dut = self.dut
         rst_n = value(dut.i_rst_n)
         tready = value(dut.o_tready)
+        self.check_fault_lost()
         if not rst_n:
+            # Everything in flight is cleared by the coming edge
+            self.fault_offers.clear()
+            self.fault_level = 0
+            self.lost_next = False
             return
 
         # Source handshake
@@ -199,6 +223,8 @@ class IngressBench:
             if not tready:
                 self.ready_low_cycles += 1
             if tready:
+                if self.beat_index == self.current_fault_beat:
+                    self.fault_offers.append(self.cycle + FAULT_OFFER_DELAY)
                 self.accepted_beats += 1
                 self.source_valid = False
                 self.beat_index += 1
@@ -258,6 +284,8 @@ class IngressBench:
             else:
                 self.truncs.popleft()
 
+        self.step_fault_queue()
+
         # Fault records
         if value(dut.o_fault_valid) and self.fault_ready:
             record = FAULT_T.unpack(value(dut.o_fault))
@@ -276,6 +304,36 @@ class IngressBench:
 
         # Payload queue read in a cycle that writes the same RAM
         self.reads_beside_writes += value(dut.u_align.read_beside_write)
+
+    def check_fault_lost(self):
+        """o_fault_lost against the drop of the cycle before, in reset too."""
+        lost = value(self.dut.o_fault_lost)
+        self.lost_seen += lost
+        if not value(self.dut.i_rst_n):
+            self.lost_in_reset += int(self.lost_next)
+        if lost != self.lost_next:
+            wanted = "a pulse" if self.lost_next else "no pulse"
+            self.error(f"o_fault_lost is {lost}, {wanted} expected")
+
+    def step_fault_queue(self):
+        """Offer, drop and pop of the record queue in this cycle."""
+        level = self.fault_level
+        if value(self.dut.o_fault_valid) != int(level > 0):
+            self.error(f"o_fault_valid with {level} records expected in the queue")
+        offered = bool(self.fault_offers) and self.fault_offers[0] == self.cycle
+        if offered:
+            self.fault_offers.popleft()
+
+        # A full queue refuses the record even when a pop frees an entry
+        dropped = offered and level == FAULT_DEPTH
+        if dropped:
+            if len(self.faults) > level:
+                del self.faults[level]
+            else:
+                self.error("record dropped that the model never sent")
+            self.lost_expected += 1
+        self.lost_next = dropped
+        self.fault_level = level + int(offered and not dropped) - int(level > 0 and self.fault_ready)
 
     @staticmethod
     def describe(beat):
@@ -312,6 +370,8 @@ class IngressBench:
             assert not self.faults, f"{len(self.faults)} fault records missing"
         assert self.beats_out == self.beats_expected, (
             f"{self.beats_out} beats out, {self.beats_expected} expected")
+        assert self.lost_seen == self.lost_expected, (
+            f"{self.lost_seen} o_fault_lost pulses for {self.lost_expected} dropped records")
         assert self.delivered == self.released, (
             f"{self.delivered} delivered pulses for {self.released} released packets")
         assert [c + 1 for c in self.final_handshakes] == self.delivered_cycles, (

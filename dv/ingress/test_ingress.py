@@ -461,9 +461,84 @@ async def test_fault_queue_full(dut):
     assert bench.ready_low_cycles == 0, "stream stalled behind the fault queue"
 
     # The four oldest records wait, the rest were dropped
-    kept = list(bench.faults)[:4]
-    bench.faults.clear()
-    bench.faults.extend(kept)
+    assert len(bench.faults) == 4, f"{len(bench.faults)} records waiting"
+    assert bench.lost_seen == 6, f"{bench.lost_seen} o_fault_lost pulses"
+    bench.fault_ready_prob = 1.0
+    await bench.drain()
+    bench.check()
+
+
+def fault_packet(rng):
+    """A packet that leaves one fault record, most of them in a single beat."""
+    choice = rng.randrange(6)
+    if choice == 0:
+        return payload_packet(rng, count=rng.randint(100, 400), keep_override={1: (1 << 64) - 1})
+    if choice == 1:
+        return corrupt(payload_packet(rng, count=rng.randint(1, 300)), 3, 0x10)
+    return payload_packet(rng, count=rng.randint(1, 20), opcode=rng.choice([0, 6, 7]))
+
+
+async def settle(bench, cycles=20):
+    while bench.frames or bench.current is not None:
+        await RisingEdge(bench.dut.i_clk)
+    for _ in range(cycles):
+        await RisingEdge(bench.dut.i_clk)
+
+
+@cocotb.test()
+async def test_fault_lost(dut):
+    """o_fault_lost pulses once for each record dropped at the full record queue."""
+    bench = await setup(dut, "faultlost", fault_ready_prob=0.0, dec_latency=(2, 10))
+    rng = bench.rng
+
+    # Unread queue, one bad header a cycle
+    for _ in range(12):
+        bench.send(payload_packet(rng, count=rng.randint(1, 20), opcode=7))
+    await settle(bench)
+    assert bench.lost_expected == 8 and bench.lost_seen == 8, (
+        f"{bench.lost_seen} pulses for {bench.lost_expected} drops, 8 expected")
+    bench.fault_ready_prob = 1.0
+    await settle(bench)
+
+    # Queue read in every cycle
+    before = bench.lost_expected
+    for _ in range(60):
+        bench.send(fault_packet(rng))
+        if rng.random() < 0.3:
+            bench.send(payload_packet(rng, count=rng.randint(1, 100)))
+    await settle(bench)
+    assert bench.lost_expected == before, f"{bench.lost_expected - before} drops while read"
+
+    # Queue read now and then
+    bench.fault_ready_prob = 0.2
+    for _ in range(80):
+        bench.send(fault_packet(rng))
+    await settle(bench)
+    assert bench.lost_expected > before, "no drop under a slow read"
+    bench.fault_ready_prob = 1.0
+    await bench.drain()
+    bench.check()
+
+    # Reset while records are dropped in every cycle
+    bench.fault_ready_prob = 0.0
+    for _ in range(40):
+        bench.send(payload_packet(rng, count=rng.randint(1, 20), opcode=7))
+    start = bench.lost_seen
+    while bench.lost_seen < start + 5:
+        await RisingEdge(dut.i_clk)
+    await reset_in_traffic(bench, hold_init=True)
+    assert bench.lost_in_reset == 1, f"{bench.lost_in_reset} pulses expected in reset"
+    for _ in range(2):
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        assert value(dut.o_fault_lost) == 0, "o_fault_lost just after reset"
+
+    # The reset emptied the queue
+    start = bench.lost_seen
+    for _ in range(10):
+        bench.send(payload_packet(rng, count=rng.randint(1, 20), opcode=7))
+    await settle(bench)
+    assert bench.lost_seen == start + 6, f"{bench.lost_seen - start} drops after reset, 6 expected"
     bench.fault_ready_prob = 1.0
     await bench.drain()
     bench.check()

@@ -17,6 +17,10 @@ MAX_DELAY = (1 << 31) - 1
 # A retry deadline re-arms this many times, and its next firing is the abort
 RETRY_DEADLINES = 3
 
+# Lateness added by each cycle in which the output is held or carries an
+# event of the other wheel, one rewind of the waiting wheel
+BUSY_COST = 3
+
 # An event that becomes valid up to this many cycles after an arm or disarm
 # of its entry may still belong to the deadline that was replaced
 RACE_CYCLES = 1
@@ -76,13 +80,16 @@ class Deadline:
         return {"kind": kind, "slot": self.address, **self.tags}
 
     def window(self):
-        """Cycles in which the event may become valid, held output aside.
+        """Cycles in which the event may become valid while the output is free.
 
         The event is due no later than the nominal deadline, and at most one
-        visit period and the event latency before it.
+        visit period before it.
         """
-        period = period_of(self.per_group)
-        return self.nominal - period - EVENT_LATENCY, self.nominal
+        return self.nominal - period_of(self.per_group), self.nominal
+
+    def lead(self):
+        """First cycle in which the wheel may find the deadline due."""
+        return self.nominal - period_of(self.per_group) - EVENT_LATENCY
 
 
 @dataclass
@@ -116,10 +123,11 @@ class TimerModel:
         nominal = cycle + delay_of(arm["kind"], self.timeout, self.retention)
         self.entries[key] = Deadline(arm["kind"], per_group, address, tags, cycle, nominal)
 
-    def fire(self, cycle, event, slack):
+    def fire(self, cycle, event, busy):
         """Match an event that became valid in this cycle. Returns an error or None.
 
-        slack(earliest) gives the extra lateness allowed for output backpressure.
+        busy(per_group, first, end) counts the cycles from first up to end in
+        which the output held that wheel back.
         """
         self.ghosts = [g for g in self.ghosts if cycle <= g.replaced_at + RACE_CYCLES]
         per_group = event["kind"] == TIMER_GROUP
@@ -133,12 +141,12 @@ class TimerModel:
         for ghost in self.ghosts:
             deadline = ghost.deadline
             if (deadline.per_group, deadline.address) == key and deadline.event() == event:
-                if self.check_window(cycle, deadline, slack) is None:
+                if self.check_window(cycle, deadline, busy) is None:
                     self.ghosts.remove(ghost)
                     self.matched = "ghost"
                     return None
         if current is not None and current.event() == event:
-            error = self.check_window(cycle, current, slack)
+            error = self.check_window(cycle, current, busy)
             if error:
                 return error
             self.matched = "current"
@@ -153,15 +161,24 @@ class TimerModel:
         return f"cycle {cycle}: event {event} matches no armed deadline, last arms {recent}"
 
     @staticmethod
-    def check_window(cycle, deadline, slack):
+    def allowance(deadline, busy, end):
+        return BUSY_COST * busy(deadline.per_group, deadline.lead(), end)
+
+    @classmethod
+    def check_window(cls, cycle, deadline, busy):
         earliest, latest = deadline.window()
         if cycle < earliest:
             return f"cycle {cycle}: {deadline} fired before {earliest}"
-        allowance = slack(earliest)
+        allowance = cls.allowance(deadline, busy, cycle)
         if cycle > latest + allowance:
             return f"cycle {cycle}: {deadline} fired after {latest} + {allowance}"
         return None
 
-    def overdue(self, cycle, slack):
-        """Deadlines that should have fired by now."""
-        return [d for d in self.entries.values() if cycle > d.window()[1] + slack(d.window()[0])]
+    def overdue(self, cycle, busy):
+        """Deadlines still waiting at the end of this cycle that were due by now.
+
+        A rewind caused in this cycle is already counted, so an entry that
+        waits beyond that is late.
+        """
+        return [d for d in self.entries.values()
+                if cycle > d.window()[1] + self.allowance(d, busy, cycle + 1)]

@@ -15,8 +15,9 @@ from retx_model import (ARM_FIELDS, EVENT_FIELDS, EVENT_LATENCY, GROUP_PERIOD, R
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
-# Extra lateness allowed for every cycle in which the output was occupied
-BUSY_COST = 4
+# Register file floors: TIMEOUT 1,024 and RETENTION four times TIMEOUT
+MIN_TIMEOUT = 1024
+MIN_RETENTION = 4 * MIN_TIMEOUT
 
 
 def slot_arm(slot, kind=TIMER_RETENTION, disarm=False, rng=None):
@@ -48,7 +49,7 @@ class RetxBench:
         self.rng = random.Random(seed)
         self.model = TimerModel()
         self.cycle = 0
-        self.busy = [0]
+        self.busy = {False: [0], True: [0]}
         self.holding = None
         self.events = []
         self.ghost_events = 0
@@ -87,7 +88,7 @@ class RetxBench:
         dut.i_arm_valid.value = 0
         self.model = TimerModel(timeout=timeout, retention=retention)
         self.cycle = 0
-        self.busy = [0]
+        self.busy = {False: [0], True: [0]}
         self.holding = None
         self.schedule = {}
 
@@ -98,9 +99,11 @@ class RetxBench:
         self.model.timeout = timeout
         self.model.retention = retention
 
-    def slack(self, earliest):
-        start = min(max(earliest, 0), self.cycle)
-        return BUSY_COST * (self.busy[self.cycle] - self.busy[start]) + BUSY_COST
+    def busy_cycles(self, per_group, first, end):
+        """Cycles in [first, end) in which the output held back the given wheel."""
+        counts = self.busy[per_group]
+        end = min(end, len(counts) - 1)
+        return counts[end] - counts[min(max(first, 0), end)]
 
     async def step(self):
         """One cycle: drive an arm and ready, then check the output against the model."""
@@ -124,7 +127,7 @@ class RetxBench:
         if arm is not None:
             self.model.arm(cycle, arm)
         if valid and self.holding is None:
-            error = self.model.fire(cycle, event, self.slack)
+            error = self.model.fire(cycle, event, self.busy_cycles)
             if error:
                 same = [(c, e) for c, e in self.events if e == event][-4:]
                 error += f", earlier identical events {same}"
@@ -134,10 +137,14 @@ class RetxBench:
             if self.on_event:
                 self.on_event(cycle, event)
         self.holding = event if valid and not ready else None
-        self.busy.append(self.busy[-1] + valid)
+
+        # A wheel is held back by a held output or an event of the other wheel
+        for per_group, counts in self.busy.items():
+            other = valid and (event["kind"] == TIMER_GROUP) != per_group
+            counts.append(counts[-1] + int(valid and (not ready or other)))
 
         if cycle % 64 == 0:
-            overdue = self.model.overdue(cycle, self.slack)
+            overdue = self.model.overdue(cycle, self.busy_cycles)
             assert not overdue, f"cycle {cycle}: deadlines never fired: {overdue[:3]}"
 
         await FallingEdge(dut.i_clk)
@@ -170,7 +177,7 @@ async def test_deadline_windows(dut):
     """Retention and group deadlines fire inside their windows, exactly once."""
     bench = RetxBench(dut, SEED)
     rng = bench.rng
-    await bench.start(timeout=2000, retention=rng.randint(1024, 3000))
+    await bench.start(timeout=MIN_TIMEOUT, retention=rng.randint(MIN_RETENTION + 1, 4600))
 
     def arms(cycle):
         if rng.random() > 0.12:
@@ -181,11 +188,11 @@ async def test_deadline_windows(dut):
 
     bench.arms = arms
     await bench.run(12000)
-    bench.configure(2000, 1024)
+    bench.configure(MIN_TIMEOUT, MIN_RETENTION)
     bench.arms = lambda cycle: None
     await bench.run(4)
     bench.arms = arms
-    await bench.run(8000)
+    await bench.run(10000)
     await bench.drain()
     fired_slots = sum(1 for _, event in bench.events if event["kind"] == TIMER_RETENTION)
     fired_groups = sum(1 for _, event in bench.events if event["kind"] == TIMER_GROUP)
@@ -197,31 +204,38 @@ async def test_rearm_races(dut):
     """Arms and disarms that meet the wheel's visit and fire of the same entry."""
     bench = RetxBench(dut, SEED + 1)
     rng = bench.rng
-    await bench.start(timeout=1024, retention=1024)
-    slots = rng.sample(range(512), 6)
-    groups = rng.sample(range(1024), 6)
+    await bench.start(timeout=MIN_TIMEOUT, retention=MIN_RETENTION)
+    entries = ([(False, slot) for slot in rng.sample(range(512), 32)]
+               + [(True, group) for group in rng.sample(range(1024), 32)])
     races = 0
 
+    def entry_arm(per_group, address, disarm):
+        if per_group:
+            return group_arm(address, disarm=disarm)
+        return slot_arm(address, disarm=disarm, rng=rng)
+
     def pick():
-        if rng.random() < 0.5:
-            return group_arm(rng.choice(groups), disarm=rng.random() < 0.2)
-        return slot_arm(rng.choice(slots), disarm=rng.random() < 0.2, rng=rng)
+        return entry_arm(*rng.choice(entries), rng.random() < 0.2)
 
     def arms(cycle):
         nonlocal races
         # Hit entries near their firing time, when the visit may be under way
         for deadline in list(bench.model.entries.values()):
-            earliest, latest = deadline.window()
-            if earliest <= cycle <= deadline.nominal and rng.random() < 0.02:
+            if deadline.lead() <= cycle <= deadline.nominal and rng.random() < 0.02:
                 races += 1
-                if deadline.per_group:
-                    return group_arm(deadline.address, disarm=rng.random() < 0.3)
-                return slot_arm(deadline.address, disarm=rng.random() < 0.3, rng=rng)
-        return pick() if rng.random() < 0.05 else None
+                return entry_arm(deadline.per_group, deadline.address, rng.random() < 0.3)
+
+        # Idle entries are armed again soon and live ones only seldom, so that
+        # most deadlines last the whole retention into their window
+        if rng.random() < 0.05:
+            idle = [key for key in entries if key not in bench.model.entries]
+            if idle:
+                return entry_arm(*rng.choice(idle), False)
+        return pick() if rng.random() < 0.002 else None
 
     bench.arms = arms
     for _ in range(6):
-        await bench.run(5000)
+        await bench.run(8000)
         # A burst on one entry, every cycle
         target = pick()
         for offset in range(rng.randint(3, 16)):
@@ -231,12 +245,7 @@ async def test_rearm_races(dut):
 
     # The race itself, placed from the wheels' phases: an entry armed again in
     # the cycle of its grant, so its event follows the new arm
-    # The group race runs at the shortest retention that the register file
-    # allows, because at 1,024 the group wheel's lead lets a re-armed group
-    # deadline fire a few cycles late
     bench.arms = lambda cycle: None
-    bench.configure(1024, 4096)
-    await bench.run(4)
     phase = await find_phase(bench)
     ghosts = bench.ghost_events
     for per_group, kind in ((False, TIMER_RETENTION), (False, TIMER_RETRY), (True, TIMER_GROUP)):
@@ -267,17 +276,18 @@ async def test_held_event(dut):
     """An event that is not taken is held, and the wheel waits on it."""
     bench = RetxBench(dut, SEED + 2)
     rng = bench.rng
-    await bench.start(timeout=2000, retention=1500)
+    retention = MIN_RETENTION
+    await bench.start(timeout=MIN_TIMEOUT, retention=retention)
     slot = rng.randrange(500)
     group = rng.randrange(1000)
     for offset, arm in enumerate((slot_arm(slot, rng=rng), slot_arm(slot + 5, rng=rng),
                                   group_arm(group), group_arm(group + 7))):
         bench.schedule[10 + offset] = arm
-    release = 10 + 1500 + 1200
+    release = 10 + retention + 1200
     bench.ready = lambda cycle: cycle >= release
     await bench.run(release)
     assert int(dut.o_timer_valid.value) == 1, "no event held"
-    assert len(bench.events) == 1 and bench.events[0][0] < 10 + 1500 + 8
+    assert len(bench.events) == 1 and bench.events[0][0] < 10 + retention + 8
     await bench.run(40)
     assert len(bench.events) == 4, f"{len(bench.events)} events within 40 cycles of release"
     assert all(cycle < release + 40 for cycle, _ in bench.events)
@@ -302,8 +312,8 @@ async def test_busy_pipeline(dut):
     """Deadlines of every kind fall due while the pipeline takes no event, and none is lost."""
     bench = RetxBench(dut, SEED + 10)
     rng = bench.rng
-    timeout = 1024
-    await bench.start(timeout=timeout, retention=1500)
+    timeout = MIN_TIMEOUT
+    await bench.start(timeout=timeout, retention=MIN_RETENTION)
     slots = rng.sample(range(512), 48)
     groups = rng.sample(range(1024), 24)
     for index, slot in enumerate(slots[:8]):
@@ -426,8 +436,8 @@ async def test_retry_under_long_unbroken_arms(dut):
     """Retry chains at the minimum timeout, restarted at their abort, inside unbroken arms."""
     bench = RetxBench(dut, SEED + 9)
     rng = bench.rng
-    timeout = 1024
-    await bench.start(timeout=timeout, retention=timeout)
+    timeout = MIN_TIMEOUT
+    await bench.start(timeout=timeout, retention=MIN_RETENTION)
     retry_slots = rng.sample(range(512), 16)
     for index, slot in enumerate(retry_slots):
         bench.schedule[20 + 5 * index] = slot_arm(slot, kind=TIMER_RETRY, rng=rng)
@@ -480,12 +490,58 @@ async def test_saturated_delays(dut):
     assert not bench.events, "a saturated deadline fired"
 
     # The wheels still work with ordinary delays
-    bench.configure(1024, 1024)
+    bench.configure(MIN_TIMEOUT, MIN_RETENTION)
     await bench.run(3)
     bench.schedule[bench.cycle + 1] = slot_arm(rng.randrange(512), rng=rng)
     bench.schedule[bench.cycle + 2] = group_arm(rng.randrange(1024))
-    await bench.run(3000)
+    await bench.run(MIN_RETENTION + 2000)
     assert len(bench.events) == 2
+
+
+@cocotb.test()
+async def test_lost_turn(dut):
+    """An event that loses its turn to the other wheel is late by the full bound."""
+    bench = RetxBench(dut, SEED + 11)
+    rng = bench.rng
+    await bench.start(timeout=MIN_TIMEOUT, retention=MIN_RETENTION)
+    phase = await find_phase(bench)
+    retention = bench.model.retention
+
+    def arm_to_fire(per_group, arm_cycle, fire):
+        """Arm the entry whose visit puts its event in the fire cycle."""
+        period = GROUP_PERIOD if per_group else SLOT_PERIOD
+        assert arm_cycle + retention - period < fire <= arm_cycle + retention
+        address = (fire - phase[per_group]) % period
+        arm = group_arm(address) if per_group else slot_arm(address, rng=rng)
+        bench.schedule[arm_cycle] = arm
+        return first_event(arm)
+
+    # In each case a leader makes its wheel the last one granted, so the
+    # other wheel wins the tie that follows. The loser's visit falls on the
+    # last cycle that meets its nominal deadline, and the rewind makes it
+    # three cycles late, which is all the bound allows.
+    base = bench.cycle + 20
+    due = base + 1 + retention
+    turn = due + 100
+    expected = [
+        (due - 101, arm_to_fire(False, base, due - 101)),
+        (due, arm_to_fire(True, base + 2, due)),
+        (due + 3, arm_to_fire(False, base + 1, due)),
+    ]
+
+    # That rewind moves every later visit of the slot wheel three cycles on
+    phase[False] += 3
+    expected += [
+        (turn - 50, arm_to_fire(True, base + 60, turn - 50)),
+        (turn, arm_to_fire(False, base + 102, turn)),
+        (turn + 3, arm_to_fire(True, turn - retention, turn)),
+    ]
+    seen = len(bench.events)
+    while bench.cycle <= turn + 8:
+        await bench.step()
+    got = bench.events[seen:]
+    assert got == expected, f"events {got}, expected {expected}"
+    await bench.drain()
 
 
 @cocotb.test()
@@ -493,7 +549,7 @@ async def test_reset_mid_traffic(dut):
     """A reset forgets every deadline, and an arm in the first cycle after it counts."""
     bench = RetxBench(dut, SEED + 5)
     rng = bench.rng
-    await bench.start(timeout=1500, retention=1024)
+    await bench.start(timeout=MIN_TIMEOUT, retention=MIN_RETENTION)
 
     def arms(cycle):
         if rng.random() > 0.3:
@@ -504,9 +560,9 @@ async def test_reset_mid_traffic(dut):
 
     bench.arms = arms
     bench.ready = lambda cycle: rng.random() < 0.5
-    await bench.run(1800)
+    await bench.run(MIN_RETENTION + 800)
     assert bench.model.entries and bench.events
-    await bench.reset(1500, 1024, 2)
+    await bench.reset(MIN_TIMEOUT, MIN_RETENTION, 2)
     bench.arms = lambda cycle: None
     bench.ready = lambda cycle: True
     first = slot_arm(rng.randrange(512), rng=rng)
@@ -515,7 +571,7 @@ async def test_reset_mid_traffic(dut):
     before = len(bench.events)
     await bench.run(2)
     assert int(dut.o_init_done.value) == 1, "initialization not done after reset"
-    await bench.run(3000)
+    await bench.run(MIN_RETENTION + 2000)
     assert len(bench.events) == before + 2, "events of deadlines armed before the reset"
     assert not bench.model.entries
 
@@ -523,21 +579,23 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test()
 async def test_arm_meets_visit(dut):
     """Arms and disarms in every cycle around the visit that fires their entry."""
-    await arm_meets_visit(dut, SEED + 6, TIMER_RETENTION, (False, True))
+    await arm_meets_visit(dut, SEED + 6, TIMER_RETENTION, (False, True), MIN_TIMEOUT, 4396)
 
 
 @cocotb.test()
 async def test_arm_meets_retry(dut):
     """Arms and disarms in every cycle around a retry fire and its re-arm."""
-    await arm_meets_visit(dut, SEED + 8, TIMER_RETRY, (False,))
+    await arm_meets_visit(dut, SEED + 8, TIMER_RETRY, (False,), 2000, 8492)
 
 
-async def arm_meets_visit(dut, seed, kind, wheels):
-    """Hit entries of the given slot kind at fixed offsets from their first fire."""
+async def arm_meets_visit(dut, seed, kind, wheels, timeout, retention):
+    """Hit entries of the given slot kind at fixed offsets from their first fire.
+
+    The retentions of the callers are 1,324 cycles plus whole group periods,
+    which keeps each replacing deadline clear of a visit (see replaced_fire).
+    """
     bench = RetxBench(dut, seed)
     rng = bench.rng
-    timeout = 2000
-    retention = 1324
     delay = timeout if kind == TIMER_RETRY else retention
     await bench.start(timeout=timeout, retention=retention)
 

@@ -327,7 +327,7 @@ listed now.
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
 | Flag faults unseen at the ports | Eight kinds of fault were planted in a scratch copy against the top-level flag tests (`top::test_flag_*`), and four were caught. Dropping the flags on the bank's forward path, ignoring the lane mask of the narrowing flags, ORing read-back flags into every send context and zeroing the flags at a context bind passed every top-level flag test. The first of them fails `bank::test_final_merge_forwarded_successor`. Planted again in a scratch copy of this tree and run on the unit benches, ignoring the lane mask fails `alu::test_narrow_flags_directed` and `bank::test_narrow_flags_past_endi`, and zeroing the flags at a bind fails `egress::test_random_traffic` and `egress::test_narrow_root_flags`. A broader form of the third, in which every collecting context of a port ORs in the flags on the port's read-back response bus in every cycle, fails 16 egress tests (among them `egress::test_random_traffic`). Excess bytes never reach the ALU as values that would raise a flag, and the ports do not show when a merge is forwarded or a send is bound |
 | Order-dependent flags | For three or more contributions the reference model leaves free the exception flags that depend on the merge order, so those are not checked |
-| Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within about three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it |
+| Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it, and the retx testbench runs only at retentions that the register file allows |
 | Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (`make test TESTCASE=test_loss_recovery SEED=...` completed 2,000 of 2,000 at seeds 1 to 12, 2024 and 1797813793) |
 | Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate in `make test TESTCASE=test_loss_recovery SEED=5`), and two races are widened to 256 cycles: a duplicate against the end of the multicast, and a timer packet that the engine sent against a header still waiting for the event pipeline (a retransmit request to a child whose contribution's first beat had been taken 98 cycles earlier, at the default seed). The specification gives no bound on this wait |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
