@@ -161,19 +161,21 @@ class TreeGroup:
     """Children and parent of one group, as tree neighbors behave over lossy links.
 
     A child resends its contribution when a retransmit request names it, when
-    a NACK for no slot or window comes back, and when its own timeout passes
-    without a result or an ABORT. Only the last two spend its retries. The
-    answer to a retransmit request spends the engine's budget, as a node
-    answers its own parent's request at once and retries only at its own
-    deadlines. The parent answers every partial with a RESULT, replays the
-    stored RESULT for a repeated partial, NACKs a first partial now and then,
-    and sends a retransmit request when a partial is late. Loss and
-    duplication are drawn separately for each packet on each link, in both
-    directions.
+    a NACK for no slot or window comes back, and when its own timeout passes.
+    It keeps resending once per timeout until a RESULT (multicast or replay), an
+    ABORT or a stale NACK ends its operation, so it never leaves before the
+    engine does. With child_resends set, a child instead gives up after that
+    many resends of its own. The answer to a retransmit request spends no
+    resend, as a node answers its own parent's request at once and retries
+    only at its own deadlines. The parent answers every partial with a RESULT,
+    replays the stored RESULT for a repeated partial, NACKs a first partial
+    now and then, and sends a retransmit request when a partial is late. Loss
+    and duplication are drawn separately for each packet on each link, in
+    both directions.
     """
 
     def __init__(self, inr, gid: int, seqs, count: int = 1, ingress: Link | None = None,
-                 egress: Link | None = None, child_timeout: int = 2048, child_resends: int = 3,
+                 egress: Link | None = None, child_timeout: int = 2048, child_resends: int | None = None,
                  nack_delay: int = 256, parent_delay: int = 32, parent_timeout: int = 0,
                  parent_nack: float = 0.0, exact: bool = True):
         self.inr = inr
@@ -338,7 +340,7 @@ class TreeGroup:
             if operation.outcome is not None:
                 del self.waiting[(port, seq)]
             elif operation.next_retry <= cycle:
-                if operation.retries < self.child_resends:
+                if self.child_resends is None or operation.retries < self.child_resends:
                     self._resend(port, seq, "retry")
                 else:
                     operation.outcome = "gave_up"

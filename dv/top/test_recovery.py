@@ -19,6 +19,9 @@ ABORT_FAULTS = (FaultKind.ABORT_TIMEOUT, FaultKind.ABORT_RECEIVED, FaultKind.POI
 # Cycles for a one-beat packet to cross the engine
 TRANSIT = 200
 
+# Child outcomes that agree with the engine's end of an operation
+CHILD_OUTCOMES = {"result": ("result",), "abort": ("abort", "stale")}
+
 
 async def started(dut, timeout: int = 1024, retries: int = 3, **options) -> Inr:
     inr = Inr(dut, watchdog=3_000_000)
@@ -43,6 +46,19 @@ def opened_at(inr: Inr, gid: int, seq: int) -> int:
 def sent(inr: Inr, opcode, gid: int, seq: int, direction=None) -> list:
     packets = inr.arrivals.get((opcode, gid, seq), [])
     return [packet for packet in packets if direction is None or packet.header.direction == direction]
+
+
+def log_operation(inr: Inr, group: TreeGroup, seq: int):
+    """What each child sent and heard, what the model made of its sends, and the egress packets."""
+    for port in group.ports:
+        child = group.children[port][seq]
+        inr.log.info("group %d seq %d port %d: %s, events %s, accepted %s", group.gid, seq, port,
+                     child.outcome, ", ".join(child.events),
+                     [(transfer.start_cycle, transfer.outcome.action if transfer.outcome else None)
+                      for transfer in child.sends])
+    for opcode in Opcode:
+        for packet in sent(inr, opcode, group.gid, seq):
+            inr.log.info("group %d seq %d egress: %s", group.gid, seq, packet.describe())
 
 
 # ------------------------------------------------------------------------------
@@ -76,7 +92,7 @@ async def test_loss_recovery(dut):
                                quota=8, rank=index)
         share = operations // group_count + (index < operations % group_count)
         groups.append(TreeGroup(inr, gid, range(share), count=1, ingress=ingress, egress=egress,
-                                child_timeout=timeout, child_resends=3, parent_delay=16,
+                                child_timeout=timeout, parent_delay=16,
                                 parent_timeout=3 * timeout, parent_nack=0.005))
 
     wall = time.monotonic()
@@ -98,31 +114,35 @@ async def test_loss_recovery(dut):
     for operation in inr.model.operations:
         latest[(operation.gid, operation.seq)] = operation
     reported = {(group, seq) for kind, group, seq, _, _ in inr.fault_log if kind in ABORT_FAULTS}
-    completed, aborted, neither = 0, 0, []
+    completed, aborted, neither, stranded = 0, 0, [], []
     for group in groups:
         for seq in group.seqs:
             operation = latest.get((group.gid, seq))
             outcomes = {group.children[port][seq].outcome for port in group.ports}
-            if operation is not None and operation.outcome == "result" and outcomes == {"result"}:
+            engine = None if operation is None else operation.outcome
+
+            # A stale NACK ends a child's operation as an abort
+            agreeing = CHILD_OUTCOMES.get(engine, ())
+            lost = [port for port in group.ports if group.children[port][seq].outcome not in agreeing]
+            for port in lost:
+                child = group.children[port][seq].outcome or "no result, abort or stale NACK"
+                stranded.append(f"group {group.gid} seq {seq} child {port}: {child}, engine "
+                                f"{engine or 'never opened'}")
+            if lost and engine in CHILD_OUTCOMES:
+                log_operation(inr, group, seq)
+            if engine == "result" and outcomes == {"result"}:
                 completed += 1
                 continue
-            if operation is not None and operation.outcome == "abort" and operation.end_seen is not None \
+            if engine == "abort" and operation.end_seen is not None \
                     and operation.end_seen <= operation.opened + retry_bound(timeout) \
                     and (group.gid, seq) in reported:
                 aborted += 1
                 continue
-            state = "never opened" if operation is None else f"{operation.outcome}, abort seen at " \
+            state = "never opened" if operation is None else f"{operation.outcome}, end seen at " \
                 f"{operation.end_seen}, opened at {operation.opened}"
-            neither.append(f"group {group.gid} seq {seq}: {state}, children {sorted(map(str, outcomes))}")
-            for port in group.ports:
-                child = group.children[port][seq]
-                inr.log.info("group %d seq %d port %d: %s, events %s, accepted %s", group.gid, seq, port,
-                             child.outcome, ", ".join(child.events),
-                             [(transfer.start_cycle, transfer.outcome.action if transfer.outcome else None)
-                              for transfer in child.sends])
-            for opcode in Opcode:
-                for packet in sent(inr, opcode, group.gid, seq):
-                    inr.log.info("group %d seq %d egress: %s", group.gid, seq, packet.describe())
+            children = ", ".join(f"{port} {group.children[port][seq].outcome}" for port in group.ports)
+            neither.append(f"group {group.gid} seq {seq}: {state}, children {children}")
+            log_operation(inr, group, seq)
 
     total = sum(len(group.seqs) for group in groups)
     inr.log.info("%d operations: %d completed (%.2f%%), %d ended in a reported abort within %d cycles, "
@@ -133,14 +153,19 @@ async def test_loss_recovery(dut):
     inr.log.info("parent replays %d, NACKs %d, retransmit requests %d",
                  sum(group.replays for group in groups), sum(group.nacks for group in groups),
                  sum(group.requests for group in groups))
+    late = [(group.gid, seq, port) for group in groups for port in group.ports for seq in group.seqs
+            if group.children[port][seq].retries > 3]
+    inr.log.info("children resent on their own more than three times in %d operations%s", len(late),
+                 f", first group {late[0][0]} seq {late[0][1]} child {late[0][2]}" if late else "")
     inr.log.info("%d cycles in %.1f s (%.0f cycles/s)", cycles, elapsed, cycles / elapsed)
     counters = await inr.read_counters()
     inr.log.info("replays sent %d, replays or resends dropped for want of a send context %d",
                  counters[Counter.REPLAYS], counters[Counter.SEND_DROPPED])
-    for line in neither[:20]:
+    for line in stranded[:20] + neither[:20]:
         inr.log.error(line)
     await inr.finish(drain=4 * timeout)
     assert total == operations
+    assert not stranded, f"{len(stranded)} children ended otherwise than the engine, first {stranded[0]}"
     assert completed >= 0.995 * total, f"only {completed} of {total} operations completed"
     assert not neither, f"{len(neither)} operations neither completed nor reported an abort in time"
 

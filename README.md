@@ -328,7 +328,7 @@ listed now.
 | Flag faults unseen at the ports | Eight kinds of fault were planted in a scratch copy against the top-level flag tests (`top::test_flag_*`), and four were caught. Dropping the flags on the bank's forward path, ignoring the lane mask of the narrowing flags, ORing read-back flags into every send context and zeroing the flags at a context bind passed every top-level flag test. The first of them fails `bank::test_final_merge_forwarded_successor`. Planted again in a scratch copy of this tree and run on the unit benches, ignoring the lane mask fails `alu::test_narrow_flags_directed` and `bank::test_narrow_flags_past_endi`, and zeroing the flags at a bind fails `egress::test_random_traffic` and `egress::test_narrow_root_flags`. A broader form of the third, in which every collecting context of a port ORs in the flags on the port's read-back response bus in every cycle, fails 16 egress tests (among them `egress::test_random_traffic`). Excess bytes never reach the ALU as values that would raise a flag, and the ports do not show when a merge is forwarded or a send is bound |
 | Order-dependent flags | For three or more contributions the reference model leaves free the exception flags that depend on the merge order, so those are not checked |
 | Short group retention | The group wheel's lead is 1,026 cycles. With a retention of 1,027 cycles or less, a group deadline armed within three cycles of its visit fires up to four cycles late. The register file keeps RETENTION at 4,096 or more, so the top level cannot reach it, and the retx testbench runs only at retentions that the register file allows |
-| Child retry horizon | The loss test's children retry at one, two and three timeouts after their first send and give up at four. The engine may end an operation up to four timeouts and one wheel period after it opens, later when the ingress is queued, so a multicast lost after a child's last retry would end an operation neither way with no design fault. No seed run so far shows it (`make test TESTCASE=test_loss_recovery SEED=...` completed 2,000 of 2,000 at seeds 1 to 12, 2024 and 1797813793) |
+| Replay against the end of retention | The loss test's children resend once per timeout until a RESULT, a replay, an ABORT or a stale NACK ends their operation. A resend whose header meets the retention deadline of its result can get either a replay or a stale NACK, and the reference model accepts only the replay when the header waited in the ingress longer than its race windows allow (see Header wait in the model). Reaching it needs a lost multicast and three lost replays to one child, or a long ingress queue, and no seed run shows it (`make test BENCH=top TESTCASE=test_loss_recovery SEED=...` completed 2,000 of 2,000 at seeds 1, 5 and 13). A child that ends with a stale NACK after its siblings completed fails the test, which names the group, sequence and child |
 | Header wait in the model | The reference model takes a header as handled within 64 cycles of its first beat in its retention, group-deadline and timer races. Under the loss test's one-beat load headers waited longer (a replay came 112 cycles after its duplicate in `make test TESTCASE=test_loss_recovery SEED=5`), and two races are widened to 256 cycles: a duplicate against the end of the multicast, and a timer packet that the engine sent against a header still waiting for the event pipeline (a retransmit request to a child whose contribution's first beat had been taken 98 cycles earlier, at the default seed). The specification gives no bound on this wait |
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Owner at a poison lookup | A poison event has no handshake, so the pipe bench bounds its owner lookup to a window of cycles and accepts any owner that the table held in it. When the slot's owner is written inside that window, either owner passes, so a lookup one or two cycles off would not be caught there |
