@@ -722,6 +722,11 @@ left. Every dropped packet is counted in CTRL_DROPPED, so the ingress never
 waits for the egress. Retry and abort deadlines are held back until the queue
 has room for their packets.
 
+Every egress port takes turns at packet boundaries between its two send
+contexts and the control queue, and the packet at the head of the queue
+leaves on the lowest port whose turn it is. On a port that is ready, the head
+of the control queue therefore leaves after at most two data packets.
+
 Ordering
 ========
 

@@ -104,6 +104,7 @@ class Inr:
         self.loose_counters = set()
         self.expected_overflow = 0
         self.arrivals = {}
+        self.egress_held = False
         self.trace = bool(int(os.environ.get("INR_TRACE", "0")))
         dut.i_rst_n.value = 0
         for name in ("awvalid", "wvalid", "arvalid"):
@@ -156,6 +157,7 @@ class Inr:
                 source.sample(self.cycle)
             for hook in list(self.cycle_hooks):
                 hook(self.cycle)
+            self._check_release()
             if not self.cycle % TIMER_TICK:
                 self.model.advance(self.cycle)
             for sink in self.sinks:
@@ -189,6 +191,8 @@ class Inr:
         self.scoreboard.clear()
         self.arrivals = {}
         self.model.reset()
+        if self.egress_held:
+            self.model.hold_egress(self.cycle)
         self.fault_log = []
         self.dut.i_rst_n.value = 1
 
@@ -211,12 +215,24 @@ class Inr:
         """Stop every egress, so that sends in progress cannot finish.
 
         The engine may place a packet on any egress port, so holding one
-        destination means holding them all. Timer packets held back are
-        allowed to leave late.
+        destination means holding them all. The hold lasts until every port
+        is ready in every cycle again, whether this call or the test's own
+        backpressure settings open them. Timer packets that the hold can
+        have kept back may leave late, up to a bounded time after that.
         """
         self.set_backpressure(0.0 if held else 1.0)
-        if held:
-            self.model.egress_allowance = 1 << 30
+        if held and not self.egress_held:
+            self.egress_held = True
+            self.model.hold_egress(self.cycle)
+
+    def _check_release(self):
+        if self.egress_held and all(sink.backpressure.on_probability >= 1.0 for sink in self.sinks):
+            self.egress_held = False
+
+            # TREADY follows the pattern from the next edge
+            waiting, drained = self.model.release_egress(self.cycle + 1)
+            self.log.info("egress released at cycle %d, %d timer packets held, due by cycle %d",
+                          self.cycle + 1, waiting, drained)
 
     async def set_retries(self, retries: int):
         await self.write(Reg.RETRIES, retries)

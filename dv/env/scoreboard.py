@@ -117,7 +117,13 @@ class Scoreboard:
             name = f"group {operation.gid} seq {operation.seq} opened at cycle {operation.opened}"
             if len(set(operation.senders)) != len(operation.senders):
                 problems.append(f"{name}: a child counted twice ({operation.senders})")
-            limit = operation.opened + retry_bound(operation.timeout) + self.model.egress_allowance
+            bound = operation.opened + retry_bound(operation.timeout)
+            limit = self.model.held_latest(bound)
+            if limit is None:
+                if now > bound and (operation.end_seen is None or operation.end_seen > bound):
+                    problems.append(f"{name}: retry bound not checked, the egress is still held "
+                                    f"at cycle {now}")
+                continue
             if operation.outcome is None:
                 if now > limit:
                     problems.append(f"{name}: still open at cycle {now}, past cycle {limit}")

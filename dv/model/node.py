@@ -31,6 +31,14 @@ HEADER_WAIT = 256
 TIMER_EARLY = SLOT_VISIT_PERIOD
 TIMER_LATE  = 96
 
+# Control queue depth, and the longest packet in beats
+CONTROL_QUEUE = 16
+PACKET_BEATS  = -(-(HEADER_BYTES + MAX_ELEMENTS * max(ELEMENT_BYTES.values())) // BEAT_BYTES)
+
+# Cycles a control packet can take at the head of the queue with a port ready,
+# behind the two data packets that the port's turns may put ahead of it
+CONTROL_TURN = 2 * PACKET_BEATS + 1
+
 # Retry deadlines per operation, then the abort deadline
 RETRY_STEPS = 3
 
@@ -341,7 +349,8 @@ class NodeModel:
         self.timer_order = 0
         self.window = None
         self.timed = False
-        self.egress_allowance = 0
+        self.holds = []
+        self.held_timers = []
         self.retry_sends = []
 
     # --------------------------------------------------------------------------
@@ -495,6 +504,49 @@ class NodeModel:
         entry = group.entry(seq)
         if entry is not None and entry.state == State.RETAIN:
             self._release(group, entry)
+
+    # --------------------------------------------------------------------------
+    # Egress holds
+    # --------------------------------------------------------------------------
+
+    def hold_egress(self, now: int):
+        """The testbench stops taking beats on the egress ports."""
+        if not self.holds or self.holds[-1][1] is not None:
+            self.holds.append([now, None])
+
+    def release_egress(self, now: int):
+        """Every egress port takes a beat in every cycle again.
+
+        Returns the number of timer packets still held and the cycle by which
+        they must have started. They wait in the control queue or at the
+        wheel, and leave behind at most a full queue and each other.
+        """
+        if not self.holds or self.holds[-1][1] is not None:
+            return None
+
+        # Deadlines passed but not yet taken by the model count as an ABORT
+        # down and up each
+        waiting = sum(expected.packet is None for expected, _ in self.held_timers)
+        waiting += 2 * sum(due - TIMER_LATE <= now for due, *_ in self.timer_queue)
+        drained = now + (CONTROL_QUEUE + waiting) * CONTROL_TURN + TIMER_LATE
+        self.holds[-1][1] = drained
+        for expected, latest in self.held_timers:
+            expected.latest = max(latest, drained)
+        self.held_timers = []
+        return waiting, drained
+
+    def held_latest(self, latest: int) -> int | None:
+        """Latest start of a packet owed by cycle latest, given the egress holds.
+
+        None while a hold that it may have met has not been released.
+        """
+        for start, drained in self.holds:
+            if start > latest:
+                continue
+            if drained is None:
+                return None
+            latest = max(latest, drained)
+        return latest
 
     # --------------------------------------------------------------------------
     # Retry and abort deadlines
@@ -684,11 +736,13 @@ class NodeModel:
             self._track_retry_send(expected)
         if self.window is not None:
             expected.earliest = self.window[0]
-            expected.latest = self.window[1] + self.egress_allowance
+
             # A resend can wait in the pending-send queue, whose size is
             # bounded but whose waiting time is not
-            if expected.kind == "resend":
-                expected.latest = None
+            if expected.kind != "resend":
+                expected.latest = self.held_latest(self.window[1])
+                if expected.latest is None:
+                    self.held_timers.append((expected, self.window[1]))
         if expected.discard:
             self.counters[Counter.DISCARDS] += 1
         if self.record:

@@ -18,7 +18,7 @@ from model import (BEAT_BYTES, TIMER_EARLY, TIMER_LATE, Beat, CommandStatus,
                    NodeModel, Opcode, Operator, Reduction, State, build_frame,
                    contiguous_keep, crc32c, crc32c_bitwise, narrow,
                    retry_bound, to_bytes, WAITING_SENDS)
-from model.node import EVENT_SLACK, HEADER_WAIT
+from model.node import CONTROL_QUEUE, CONTROL_TURN, EVENT_SLACK, HEADER_WAIT
 from model.numeric import (CANONICAL_NAN, LARGEST_FINITE, NUMPY_TYPE,
                            narrow_lanes, round_to_precision)
 
@@ -1005,6 +1005,97 @@ def test_scoreboard_invariants():
     assert scoreboard.slot_problems(records)
     model.operations[0].freed = 150
     assert not scoreboard.slot_problems(records)
+
+
+# ------------------------------------------------------------------------------
+# Timer packets around an egress hold
+# ------------------------------------------------------------------------------
+
+
+def test_hold_delays_only_the_requests_it_meets():
+    model = timed_leaf()
+    model.receive(contribution(8, 0, 1, np.ones(2, np.float32)), now=100)
+
+    # First deadline inside the hold, so no bound until the release
+    model.hold_egress(1000)
+    model.advance(100 + 1024 + TIMER_LATE)
+    first = model.expected[-1]
+    assert first.kind == "retx" and first.latest is None
+
+    # The request still waits, so it counts once beside a full control queue
+    release = 1600
+    model.release_egress(release)
+    drained = release + (CONTROL_QUEUE + 1) * CONTROL_TURN + TIMER_LATE
+    assert first.latest == drained
+    assert not first.check(seen(first, drained))
+    assert first.check(seen(first, drained + 1))
+
+    # Second deadline behind the held packets, third well after them
+    model.advance(100 + 2 * 1024 + TIMER_LATE)
+    second = model.expected[-1]
+    assert 100 + 2 * 1024 + TIMER_LATE < drained and second.latest == drained
+    model.advance(100 + 3 * 1024 + TIMER_LATE)
+    third = model.expected[-1]
+    assert third.kind == "retx" and third.latest == 100 + 3 * 1024 + TIMER_LATE
+    assert third.check(seen(third, third.latest + 1))
+
+
+def test_hold_before_or_after_a_deadline():
+    model = timed_leaf()
+
+    # Released long before the deadline, which keeps its normal bound
+    model.hold_egress(20)
+    _, drained = model.release_egress(30)
+    assert drained < 100 + 1024 + TIMER_LATE
+    model.receive(contribution(8, 0, 1, np.ones(2, np.float32)), now=100)
+    model.advance(100 + 1024 + TIMER_LATE)
+    assert model.expected[-1].latest == 100 + 1024 + TIMER_LATE
+
+    # A hold after the latest cycle does not excuse a packet owed before it
+    late = 100 + 2 * 1024 + TIMER_LATE
+    model.hold_egress(late + 1)
+    model.advance(late)
+    request = model.expected[-1]
+    assert request.latest == late
+    model.release_egress(late + 500)
+    assert request.latest == late
+
+
+def test_abort_deadline_after_a_hold():
+    from env.scoreboard import Scoreboard
+    model = timed_leaf(root=True, retries=0)
+    scoreboard = Scoreboard(model)
+    model.receive(contribution(8, 0, 1, np.ones(2, np.float32)), now=0)
+    bound = retry_bound(1024)
+    model.hold_egress(4 * 1024 - 100)
+    model.advance(4 * 1024 + TIMER_LATE)
+    abort = model.expected[-1]
+    assert abort.kind == "abort_down" and abort.latest is None
+
+    # While held, the retry bound cannot be judged
+    problems = scoreboard.invariant_problems(bound + 1)
+    assert any("not checked" in problem for problem in problems)
+
+    # After the release, the ABORT has a bounded time to leave
+    model.release_egress(bound + 1000)
+    drained = abort.latest
+    assert drained == bound + 1000 + (CONTROL_QUEUE + 1) * CONTROL_TURN + TIMER_LATE
+    assert not scoreboard.invariant_problems(drained)
+    assert any("never seen" in problem for problem in scoreboard.invariant_problems(drained + 1))
+    scoreboard.add_packet(seen(abort, drained + 1))
+    problems = scoreboard.report(drained + 2)
+    assert any("after cycle" in problem for problem in problems)
+    assert any("past cycle" in problem for problem in problems)
+
+    # The next operation opens after the hold and keeps the normal bound
+    model.receive(contribution(8, 1, 1, np.ones(2, np.float32)), now=drained)
+    model.advance(drained + 4 * 1024 + TIMER_LATE)
+    abort = model.expected[-1]
+    assert abort.kind == "abort_down" and abort.header.seq == 1
+    assert abort.latest == drained + 4 * 1024 + TIMER_LATE
+    scoreboard.add_packet(seen(abort, drained + bound + 1))
+    problems = scoreboard.invariant_problems(drained + bound + 2)
+    assert any(f"seen at cycle {drained + bound + 1}" in problem for problem in problems)
 
 
 def test_resend_seen_after_the_result_carries_the_partial():
