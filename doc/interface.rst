@@ -720,7 +720,9 @@ ABORT that finds the queue full. The ABORT to the parent that follows an
 ABORT down needs an entry of its own and is dropped alone when only one is
 left. Every dropped packet is counted in CTRL_DROPPED, so the ingress never
 waits for the egress. Retry and abort deadlines are held back until the queue
-has room for their packets.
+has room for their packets. An abort held back this way lets its slot go when
+it is taken, and the slot release figures of the Ordering table count from
+that cycle.
 
 Every egress port takes turns at packet boundaries between its two send
 contexts and the control queue, and the packet at the head of the queue

@@ -351,6 +351,7 @@ class NodeModel:
         self.timed = False
         self.holds = []
         self.held_timers = []
+        self.held_frees = []
         self.retry_sends = []
 
     # --------------------------------------------------------------------------
@@ -533,6 +534,11 @@ class NodeModel:
         for expected, latest in self.held_timers:
             expected.latest = max(latest, drained)
         self.held_timers = []
+
+        # Aborts held back with their packets free their slots by then too
+        for operation, latest in self.held_frees:
+            self._decided(operation, max(latest, drained))
+        self.held_frees = []
         return waiting, drained
 
     def held_latest(self, latest: int) -> int | None:
@@ -839,7 +845,10 @@ class NodeModel:
         if operation is not None:
             operation.outcome, operation.ended, operation.fault = "abort", self.now, kind
             operation.free_at_end = at_end
-            self._freed(operation, settled=settled or self._phase_sent(entry))
+
+            # The upward partial reads every word before its send-done frees the slot
+            settled = settled or self._phase_sent(entry) or entry.state == State.UPWAIT
+            self._freed(operation, settled=settled)
             down.on_packet = self._end_seen(operation)
         self._emit(down)
         if up and not group.config.root:
@@ -886,7 +895,16 @@ class NodeModel:
         operation.freed = self.now
         operation.settled = settled
         if self.window is not None:
-            operation.free_window = (self.window[0], self.window[1] + 2 * EVENT_SLACK)
+
+            # An abort deadline waits for room in the control queue, which an
+            # egress hold keeps full, and the slot is let go only when the
+            # abort is taken. Its free is left open until the hold's drain.
+            latest = self.held_latest(self.window[1])
+            if latest is None:
+                operation.free_window = (self.window[0], None)
+                self.held_frees.append((operation, self.window[1]))
+            else:
+                operation.free_window = (self.window[0], latest + 2 * EVENT_SLACK)
         elif not operation.free_at_end:
             low = self.now if earliest is None else earliest
             operation.free_window = (low, self.now + 2 * EVENT_SLACK)
@@ -902,6 +920,9 @@ class NodeModel:
             operation.words = [cycle for cycle in operation.words if cycle + PAYLOAD_HORIZON >= self.now]
             return
         low, high = operation.free_window
+        if high is None:
+            operation.words = [cycle for cycle in operation.words if cycle + MERGE_BOUND >= low]
+            return
         for cycle in operation.words:
             if cycle >= high:
                 self.counters[Counter.STALE_BEATS] += 1
@@ -915,6 +936,11 @@ class NodeModel:
             if operation.end_seen is None:
                 operation.end_seen = packet.start_cycle
         return seen
+
+    def _decided(self, operation: Operation, latest: int):
+        """An abort held back by an egress hold was taken by cycle latest."""
+        operation.free_window = (operation.free_window[0], latest + 2 * EVENT_SLACK)
+        self._settle_words(operation)
 
     def _complete(self, group: Group, entry: Entry):
         entry.reduction = Reduction(group.config.operator, group.config.dtype, entry.inputs)

@@ -1297,6 +1297,55 @@ def test_words_after_a_timer_abort_are_stale():
     assert stale_counts(model) == (3, 0)
 
 
+def test_abort_held_back_by_a_hold_frees_after_its_drain():
+    """A full control queue holds the abort deadline back, and the free with it."""
+    deadline = 100 + 4 * 1024
+    nominal = deadline + TIMER_LATE + 2 * EVENT_SLACK
+    for late in (False, True):
+        model = timed_leaf()
+        frame = contribution(8, 0, 1, np.ones(1024, np.float32))
+        outcome = model.receive(frame, now=100)
+        model.hold_egress(deadline - 300)
+        model.advance(deadline + TIMER_LATE)
+        assert model.state_of(8, 0) == State.ABORTED
+        operation = model.operations[-1]
+        assert operation.free_window == (deadline - TIMER_EARLY, None)
+
+        # Words past the nominal window stay open until the release
+        release = nominal + 1000
+        resume = nominal + 100
+        if not late:
+            model.payload_arrived(outcome, beat_cycles(frame, 100, stalled_after=9, resume=resume))
+            assert stale_counts(model) == (0, 0)
+        _, drained = model.release_egress(release)
+        assert operation.free_window == (deadline - TIMER_EARLY, drained + 2 * EVENT_SLACK)
+
+        # Open up to the drain, counted after it
+        if late:
+            resume = drained + 2 * EVENT_SLACK
+            model.payload_arrived(outcome, beat_cycles(frame, 100, stalled_after=9, resume=resume))
+            assert stale_counts(model) == (32 - 9, 0)
+        else:
+            assert stale_counts(model) == (0, 32 - 9)
+
+
+def test_abort_in_upwait_frees_at_the_partial_send_done():
+    """The held partial still takes every stalled word, so none of them is stale."""
+    model = timed_leaf()
+    model.hold_egress(50)
+    first = contribution(8, 0, 1, np.ones(256, np.float32))
+    model.payload_arrived(model.receive(first, now=100), beat_cycles(first, 100))
+    last = contribution(8, 0, 2, np.ones(256, np.float32))
+    outcome = model.receive(last, now=200)
+    assert model.state_of(8, 0) == State.UPWAIT
+    model.advance(100 + 4 * 1024 + TIMER_LATE)
+    assert model.faults[-1].kind == FaultKind.ABORT_TIMEOUT
+    model.payload_arrived(outcome, beat_cycles(last, 200, stalled_after=1, resume=100 + 5000))
+    _, drained = model.release_egress(100 + 6000)
+    model.advance(drained + 1000)
+    assert stale_counts(model) == (0, 0)
+
+
 def test_abort_after_the_partial_left_counts_nothing():
     model = timed_leaf()
     for rank in (1, 2):
