@@ -333,5 +333,5 @@ listed now.
 | Memory-error model cases | `top::test_model_cases` replays the model's memory-error cases with a truncated contribution, because the ports do not show the slot that a bit flip would need |
 | Owner at a poison lookup | A poison event has no handshake, so the pipe bench bounds its owner lookup to a window of cycles and accepts any owner that the table held in it. When the slot's owner is written inside that window, either owner passes, so a lookup one or two cycles off would not be caught there |
 | Allocation race window | The slot return offset is checked exactly only with no other release event waiting: at the ports by `top::test_slot_return_offset` (14 cycles after an ABORT's first beat), and at the pipe bench by `pipe::test_alloc_boundary` (14 cycles after a retention expiry, 7 after a late send-done). With release events queued the specification gives no figure, and `pipe::test_alloc_meets_release` accepts either outcome up to about 15 cycles after the release |
-| Retry bound after an egress hold | After `Inr.hold_egress()` ends, the reference model lets a retry or abort packet that the hold kept back start up to (16 + n) × 67 + 96 cycles after every egress port is ready again, n being the timer packets still owed, from the control queue's depth and the two data packets of up to 33 beats that a port may send ahead of a control packet. Deadlines after that keep the normal bound. The 96 cycles of lateness that the model allows a timer packet without a hold have no figure in the specification |
+| Retry bound after an egress hold | After `Inr.hold_egress()` ends, the reference model lets a retry or abort packet that the hold kept back start up to (16 + n) × 67 + 96 cycles after every egress port is ready again, n being the timer packets still owed, from the control queue's depth and the two data packets of up to 33 beats that a port may send ahead of a control packet. Deadlines after that keep the normal bound. A cut-through packet that waits for its beats can hold a port longer than 33 cycles, which the specification does not bound, and a result multicast that a hold kept back gets the same drain time, although it can also wait in the pending-send queue, whose wait the specification gives in sends and not in cycles. The 96 cycles of lateness that the model allows a timer packet without a hold have no figure in the specification |
 | Handshake X rule | The checker's valid-known assertion cannot fire under Verilator, which has two states. The assertion that the design's valid outputs are low in reset stands in for it |
