@@ -2,9 +2,12 @@
 # coverage.py : test plan cover points of the top-level bench
 # ==============================================================================
 
+import logging
 import os
 import re
 
+import cocotb
+from cocotb.triggers import Event
 from cocotb_coverage import coverage
 
 from model import (BEAT_BYTES, COUNTERS, ELEMENT_BYTES, HEADER_BYTES, SEQUENCE_RANGE, WINDOW,
@@ -290,10 +293,23 @@ class CoverPoints:
 _active = []
 
 
-def _shutdown():
+def _write(output):
     for points in _active:
         points._all_retries()
-    coverage.coverage_db.export_to_xml(filename=_active[-1].output)
+    coverage.coverage_db.export_to_xml(filename=output)
+
+
+async def _write_at_end(output):
+    # cocotb cancels every task of a test when the test ends, passed or failed,
+    # so this one wakes only then. A write error fails the test.
+    try:
+        await Event().wait()
+    finally:
+        try:
+            _write(output)
+        except Exception:
+            logging.getLogger("cocotb.inr").exception("cover points not written to %s", output)
+            raise
 
 
 def _flip_wrapper(flip):
@@ -318,20 +334,17 @@ def attach(inr):
     """Cover points of one environment, or a stand-in that samples nothing.
 
     Sampling runs only when INR_COVER_POINTS names the output file, which is
-    written when cocotb shuts down, so a failing test still gives its hits.
+    written again at the end of every test with all bins hit so far.
     """
     output = os.environ.get(OUTPUT_ENV)
     if not output:
         return Idle()
 
-    # cocotb 2.1 has no public hook at the end of the regression, and its
-    # own shutdown list is the one place that runs after a failed test too
-    import cocotb._shutdown
     from . import memory
 
     if not _active:
-        cocotb._shutdown.register(_shutdown)
         memory.AccumulatorRam.flip = _flip_wrapper(memory.AccumulatorRam.flip)
     points = CoverPoints(inr, output)
     _active.append(points)
+    cocotb.start_soon(_write_at_end(output), name="cover points")
     return points

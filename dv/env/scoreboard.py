@@ -26,6 +26,7 @@ class Scoreboard:
         self.unmatched = []
         self.history = []
         self.errors = []
+        self.reported = 0
         self.listeners = []
         self.model = model
         model.listeners.append(self.add_expected)
@@ -34,6 +35,12 @@ class Scoreboard:
         self.pending = []
         self.unmatched = []
         self.history = []
+
+        # Mismatches that report() has returned are dropped, so a test that
+        # resets between cases blames each on its own case only. The others
+        # stay until a report, because a reset must not hide them.
+        self.errors = self.errors[self.reported:]
+        self.reported = 0
 
     @property
     def outstanding(self) -> list:
@@ -98,6 +105,7 @@ class Scoreboard:
         """Every mismatch, unexpected and missing packet, and broken invariant so far."""
         self.settle()
         problems = list(self.errors)
+        self.reported = len(self.errors)
         for packet in self.unmatched:
             problems.append(f"unexpected packet: {packet.describe()}")
         for expected in self.pending:
@@ -118,6 +126,11 @@ class Scoreboard:
             if len(set(operation.senders)) != len(operation.senders):
                 problems.append(f"{name}: a child counted twice ({operation.senders})")
             bound = operation.opened + retry_bound(operation.timeout)
+
+            # A held multicast gets the control queue's drain too, although it can
+            # also wait in the pending-send queue. The specification bounds that
+            # wait in sends, not cycles, because it gives no time for a send to
+            # read its beats back or for a cut-through send to receive them.
             limit = self.model.held_latest(bound)
             if limit is None:
                 if now > bound and (operation.end_seen is None or operation.end_seen > bound):

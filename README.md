@@ -319,7 +319,7 @@ listed now.
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
-| Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins from cocotb's private shutdown hook, which depends on the pinned cocotb version |
+| Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins when cocotb cancels the test's tasks at its end, as cocotb 2.1 does for a passed and a failed test alike. A simulator that crashes writes no bins, and the cover-point report then fails on the missing file |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
 | Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO proofs cover depths 2 to 4, the fault-queue and send-done proofs depths 2 and 4, and the pending-send proofs depths 2 and 3, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
 | Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications |
