@@ -144,7 +144,7 @@ table.
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 1,911,821 cells before buffering and 2,190,806 after, 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
-| Layout | `make pnr UNIT=...` | Fourteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), five of them on this tree. inr_slot, inr_bank at 64 slots and inr_xbar are not routed on this tree (see known issues) |
+| Layout | `make pnr UNIT=...` | Fifteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), six of them on this tree. inr_bank at 64 slots and inr_xbar are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` of the tree before the ingress queue losses were counted in FAULT_OVERFLOW (64 slots, four-beat egress windows, 1,452,172 cells including 649 RAM macros), in Icarus with the ASAP7 cell models and the project's macro models. Its 1,883 cycles, the same count as in RTL simulation, took 395 s to compile and 755 s to simulate. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow. With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (143 s) and the pipeline model in 2,755,075 states (62 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
@@ -280,6 +280,7 @@ synthesis estimate).
 | inr_egress_pack | full | 33,261 | 4,387.7 | 42.3% | 0 | 0 | +50.1 ps | +59.8 ps | +649.5 ps | +26.0 ps | pass |
 | inr_egress_window | WINDOW_BEATS 4 | 39,349 | 4,577.3 | 29.6% | 0 | 0 | +27.2 ps | +75.8 ps | +329.0 ps | +50.8 ps | pass |
 | inr_ingress_align | full | 22,998 | 7,609.9 | 26.6% | 0 | 0 | +371.2 ps | +73.4 ps | +786.2 ps | +2.8 ps | pass |
+| inr_slot | full | 34,162 | 7,861.1 | 25.6% | 0 | 0 | +121.2 ps | +44.4 ps | +503.1 ps | +21.7 ps | pass |
 
 inr_ctx is laid out at 25% utilization with wider macro halos and routing up
 to M9, as the bank is, and took 2 hours 11 minutes on four threads of a shared
@@ -290,10 +291,12 @@ inr_egress_window, inr_track and inr_fault were laid out on this tree, one at
 a time on six threads of an 8-core machine that ran only unit and top-level
 test builds beside them. They took 4, 95, 23 and 15 minutes, with peaks of
 2.8, 14.8, 10.4 and 8.5 GB. inr_ingress_align then took 23 minutes alone on
-eight threads, with a peak of 15.8 GB. inr_egress_window is laid out at 25%
+eight threads, with a peak of 15.8 GB, and inr_slot took 46 minutes on six
+threads beside unit and top-level test builds, with a peak of 18.0 GB in
+detailed routing. inr_egress_window is laid out at 25%
 utilization, because it has few cells for its 9,458 port bits, and
-inr_ingress_align at 25% with the context table's halos and layers, because
-macros take most of its area.
+inr_ingress_align and inr_slot at 25% with the context table's halos and
+layers, because macros take most of their area.
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
@@ -315,7 +318,7 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault and inr_ingress_align. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_slot reached the third iteration of detailed routing (654 violations left, 12.2 GB) after 2 hours 20 minutes on three threads beside CI and other layouts, and was stopped unfinished. It has had the context table's utilization, halos and layers since, as inr_retx has, and has not been run with them. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics, and was stopped at the start of detailed routing for want of time, so it is not routed. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault, inr_ingress_align and inr_slot. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out, so it is not routed. Detailed routing memory grows with the thread count, so its next run takes fewer threads. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
