@@ -144,7 +144,7 @@ table.
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 1,911,821 cells before buffering and 2,190,806 after, 2,795 RAM macros, +340.9 ps setup and +73.8 ps hold at WC before placement once buffered, on the tree before the narrowing flags were registered (below) |
-| Layout | `make pnr UNIT=...` | Fifteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), six of them on this tree. inr_bank at 64 slots and inr_xbar are not routed on this tree (see known issues) |
+| Layout | `make pnr UNIT=...` | Fifteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), six of them on this tree. The other nine were routed on earlier trees, and each unit's logic there is the same as on this tree (below). inr_bank at 64 slots and inr_xbar are not routed on this tree (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` of the tree before the ingress queue losses were counted in FAULT_OVERFLOW (64 slots, four-beat egress windows, 1,452,172 cells including 649 RAM macros), in Icarus with the ASAP7 cell models and the project's macro models. Its 1,883 cycles, the same count as in RTL simulation, took 395 s to compile and 755 s to simulate. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow. With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (143 s) and the pipeline model in 2,755,075 states (62 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
@@ -297,6 +297,14 @@ detailed routing. inr_egress_window is laid out at 25%
 utilization, because it has few cells for its 9,458 port bits, and
 inr_ingress_align and inr_slot at 25% with the context table's halos and
 layers, because macros take most of their area.
+
+The other nine rows were laid out on earlier trees. Their RTL differs from
+this tree's only in comments and in a package field that none of them uses
+(the width of the control-drop count). For each of them a Yosys equivalence
+check of the unit at its layout's tree against this tree (read_slang with the
+flow's options and parameters, the register-file macros as black boxes, then
+equiv_make, equiv_simple and equiv_induct, run by hand outside the make
+targets) left no unproven point.
 inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
 inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
 most in detailed routing), on three threads of a machine that also ran CI and
