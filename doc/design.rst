@@ -687,7 +687,10 @@ packet at once and sends each beat as its final event arrives, with an
 eight-beat window per port, and reads back the beats that it missed. Its
 header leaves in the first output beat, which waits for the slot beats that
 fill it. A root multicast waits until every beat is final and then reads the
-result back. Send-done reports go to the event pipeline through a 16-entry
+result back. One bound late from the pending-send queue has missed the events
+of beats that were already final, so it reads each beat it does not know once
+per pass, with a wait between passes that leaves the bank's read port to the
+merges. Send-done reports go to the event pipeline through a 16-entry
 queue.
 
 Pending sends

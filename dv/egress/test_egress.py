@@ -174,10 +174,16 @@ LATE_EVENTS = 200      # first owed event, cycles after the request
 RELEASE     = (20, 60) # port release, cycles after the last request
 
 
-async def late_bind_round(bench, pool, monitor):
-    """Stalled ports hold every context while a partial and a root multicast wait
-    in the pending queue with part of their slots written. The ports are released
-    at a chosen cycle, well before the rest of the slots is written."""
+LATE_KINDS = (m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST)
+LATE_TYPES = {m.SEND_UP_PARTIAL: DATA_TYPES, m.SEND_ROOT_MCAST: WIDE_TYPES}
+
+
+async def late_bind_round(bench, pool, monitor, kinds=LATE_KINDS, types=LATE_TYPES, fill=None):
+    """Stalled ports hold every context while one send per entry of kinds waits
+    in the pending queue with part of its slot written. The ports are released
+    at a chosen cycle, well before the rest of the slots is written. types gives
+    the data types drawn for each kind, and fill(bench, image, dtype) may replace
+    the words of a waiting slot."""
     rng = bench.rng
 
     # Every context bound to a send stuck behind TREADY
@@ -187,14 +193,14 @@ async def late_bind_round(bench, pool, monitor):
 
     # Waiting sends, some beats final while queued and the rest long after
     waiting = []
-    for kind in rng.sample((m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST), 2):
+    for kind in rng.sample(kinds, len(kinds)):
         slot = pool.take()
-        bench.new_image(slot, rng.randrange(16), flag_rate=0.2)
+        image = bench.new_image(slot, rng.randrange(16), flag_rate=0.2)
         elements = rng.choice((300, 777, 1024))
-        request = bench.request(kind, slot, bench.images[slot].gen, elements,
-                                dtype=rng.choice(DATA_TYPES if kind == m.SEND_UP_PARTIAL
-                                                 else WIDE_TYPES),
-                                op=rng.randrange(3))
+        dtype = rng.choice(types[kind])
+        request = bench.request(kind, slot, image.gen, elements, dtype=dtype, op=rng.randrange(3))
+        if fill is not None:
+            fill(bench, image, dtype)
         beats = rng.sample(range(m.beats_of(elements)), m.beats_of(elements))
         early = rng.randint(1, len(beats) - 1)
         plan = [(1 + index, beat) for index, beat in enumerate(beats[:early])]

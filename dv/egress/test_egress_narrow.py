@@ -2,6 +2,8 @@
 # test_egress_narrow.py : narrow-type packets of inr_egress
 # ==============================================================================
 
+from functools import partial
+
 import ml_dtypes
 import numpy as np
 
@@ -9,7 +11,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import egress_model as m
-from test_egress import SlotPool, cycles, finish, packet_beats, start
+from test_egress import (BindMonitor, SlotPool, cycles, finish, late_bind_round,
+                         packet_beats, start)
 
 NARROW_TYPES = (m.DT_BF16, m.DT_FP16, m.DT_E4M3, m.DT_E5M2)
 TYPE_NAMES = {m.DT_BF16: "BF16", m.DT_FP16: "FP16", m.DT_E4M3: "E4M3", m.DT_E5M2: "E5M2"}
@@ -183,6 +186,10 @@ async def test_narrow_saturation(dut):
     assert not bench.errors, bench.errors[0]
 
 
+# Waiting sends of each late-bind round, two root multicasts to one partial
+LATE_NARROW_KINDS = (m.SEND_UP_PARTIAL, m.SEND_ROOT_MCAST, m.SEND_ROOT_MCAST)
+
+
 @cocotb.test()
 async def test_narrow_late_root(dut):
     """Root multicasts bound from the pending queue collect their flags from probes."""
@@ -197,6 +204,16 @@ async def test_narrow_late_root(dut):
             narrow_send(bench, pool, m.SEND_ROOT_MCAST, dtype, 1024, edge_rate=0.01,
                         order=bench.rng.choice(("in_order", "local")), start=20 + 3 * index,
                         gap=(1, 2), flag_rate=0.05)
+    await finish(bench)
+    dut._log.info(f"random part: {bench.stats['reads_not_final']} reads not final")
+
+    # One late-bind round per narrow type, bound while the slots are still written
+    monitor = BindMonitor(bench)
+    for dtype in NARROW_TYPES:
+        await late_bind_round(bench, pool, monitor, kinds=LATE_NARROW_KINDS,
+                              types={kind: (dtype,) for kind in LATE_NARROW_KINDS},
+                              fill=partial(fill_image, edge_rate=0.01))
+    monitor.running = False
     await finish(bench)
     if bench.stats["reads_not_final"] == 0:
         bench.error("no late-bound send polled a beat that was not final yet")
