@@ -139,7 +139,7 @@ table.
 |---|---|---|
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
-| Tests | `make test` | 269 bench tests and 123 model tests pass, none fail |
+| Tests | `make test` | 271 bench tests and 128 model tests pass, none fail |
 | Coverage | `make coverage-report` | 98.9% of line points (749 of 757) and 99.3% of branch points (955 of 962), all 202 cover-point bins hit |
 | Formal | `make formal` | 32 SymbiYosys tasks pass (29 proofs and three cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 32 of the 33 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
@@ -167,12 +167,12 @@ runs its named test, recording the outcome of each row in the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight otherwise idle cores,
-it took 695 s: `make lint` 24 s, `make elab` 68 s (in parallel), `make
-test` 286 s (269 bench tests and 123 model tests passed, none failed), `make
-coverage-report` 4 s, `make formal` 245 s (32 tasks passed) and `make
-mutants` 118 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
+it took 637 s: `make lint` 20 s, `make elab` 68 s (in parallel), `make
+test` 284 s (271 bench tests and 128 model tests passed, none failed), `make
+coverage-report` 4 s, `make formal` 203 s (32 tasks passed) and `make
+mutants` 113 s (32 of 33 killed, m05 proved equivalent). A run limited to two cores
 (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier release with
-40 fewer bench tests and 48 fewer model tests, took 3,587 s (59.8 minutes).
+42 fewer bench tests and 53 fewer model tests, took 3,587 s (59.8 minutes).
 
 The unit figures of `make coverage-report` in that run are listed in the
 following table.
