@@ -326,7 +326,7 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault, inr_ingress_align and inr_slot. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out, so it is not routed. Detailed routing memory grows with the thread count, so its next run takes fewer threads. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On this tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Routed on this tree: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault, inr_ingress_align and inr_slot. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On this tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
