@@ -67,8 +67,9 @@ module inr_retx_check
     return key < SLOT_DEPTH ? longint'(SLOT_DEPTH) : longint'(GROUP_DEPTH);
   endfunction
 
-  function automatic logic other_wheel(input int key);
-    return (o_timer.kind == TIMER_GROUP) != (key >= SLOT_DEPTH);
+  // The output is held, or carries an event of the key's other wheel
+  function automatic logic holds_back(input int key);
+    return o_timer_valid && (!i_timer_ready || (o_timer.kind == TIMER_GROUP) != (key >= SLOT_DEPTH));
   endfunction
 
   function automatic logic in_window(input int key, input longint remaining);
@@ -97,10 +98,12 @@ module inr_retx_check
   logic              event_live;
   timer_kind_e       event_kind;
   longint            event_until;
+  longint            rearm_until;
   logic              overdue;
   int                overdue_key;
 
   assign issued = o_timer_valid && !held_r;
+  assign rearm_until = event_until - 1 + limited(fire_timeout_r);
 
   always_comb begin
     event_key   = key_of_event(o_timer);
@@ -143,11 +146,7 @@ module inr_retx_check
       // Time and busy cycles
       for (int key = 0; key < ENTRIES; key++) begin
         until_q[key] <= until_q[key] - 1;
-        if (o_timer_valid && (!i_timer_ready || other_wheel(
-                key
-            )) && in_window(
-                key, until_q[key]
-            )) begin
+        if (holds_back(key) && in_window(key, until_q[key])) begin
           busy_q[key] <= busy_q[key] + 1;
         end
       end
@@ -155,8 +154,8 @@ module inr_retx_check
       // Retry rounds re-arm one timeout on, and the fourth fires as an abort
       if (issued && event_key < ENTRIES && event_live) begin
         if (event_kind == TIMER_RETRY) begin
-          until_q[event_key] <= event_until - 1 + limited(fire_timeout_r);
-          if (!in_window(event_key, event_until - 1 + limited(fire_timeout_r))) begin
+          until_q[event_key] <= rearm_until;
+          if (!in_window(event_key, rearm_until)) begin
             busy_q[event_key] <= 0;
           end
           if (round_q[event_key] == 2'd2) kind_q[event_key] <= TIMER_ABORT;
