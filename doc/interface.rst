@@ -605,7 +605,9 @@ are ignored and answer OKAY.
 Offset   Name              Access  Reset         Fields
 =======  ================  ======  ============  ==================================================
 0x000    ID                RO      0x494E5201    Block identifier and version
-0x004    CONFIG            RO      0x04000200    15:0 slots, 31:16 groups
+0x004    CONFIG            RO      0x04000200    15:0 slots, 31:16 groups. The slots are those
+                                                 of the build (SLOT_COUNT), and the reset value
+                                                 is that of the 512-slot build
 0x008    STATUS            RO      0             0 initialization done
 0x010    TIMEOUT           RW      4096          Retransmission timeout in cycles. Writes below
                                                  1,024 store 1,024

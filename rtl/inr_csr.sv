@@ -5,10 +5,11 @@
 module inr_csr
   import inr_pkg::*;
 #(
-    localparam int ADDR_W  = 12,
-    localparam int DATA_W  = 32,
-    localparam int STRB_W  = DATA_W / 8,
-    localparam int RESP_W  = 2,
+    parameter int SLOT_COUNT = SLOTS,
+    localparam int ADDR_W = 12,
+    localparam int DATA_W = 32,
+    localparam int STRB_W = DATA_W / 8,
+    localparam int RESP_W = 2,
     localparam int LEVEL_W = $clog2(FAULT_QUEUE_DEPTH) + 1,
     localparam int INDEX_W = 6
 ) (
@@ -93,7 +94,7 @@ module inr_csr
 
   // Constants and reset values
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h494E_5201;
-  localparam logic [DATA_W-1:0] BLOCK_CONFIG = {16'(GROUPS), 16'(SLOTS)};
+  localparam logic [DATA_W-1:0] BLOCK_CONFIG = {16'(GROUPS), 16'(SLOT_COUNT)};
   localparam time_t TIMEOUT_RESET = 4096;
   localparam time_t RETENTION_RESET = 16384;
   localparam logic [3:0] RETRIES_RESET = 4'd3;
@@ -478,6 +479,10 @@ module inr_csr
   // ============================================================================
   // Assertions
   // ============================================================================
+
+  if (SLOT_COUNT < 1 || SLOT_COUNT > SLOTS) begin : g_slot_count_check
+    $error("inr_csr: SLOT_COUNT must be from 1 to SLOTS");
+  end
 
 `ifndef SYNTHESIS
   a_b_stable :

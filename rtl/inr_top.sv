@@ -540,7 +540,9 @@ module inr_top
   // The interrupt is a register too, so it is gated like the egress valids
   assign o_irq = irq & i_rst_n;
 
-  inr_csr u_csr (
+  inr_csr #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_csr (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_init_done       (init_done),

@@ -39,7 +39,10 @@
  * ============================================================================== */
 
 #define INR_RESET_ID                   0x494E5201u
+
+/* CONFIG of the 512-slot build, since 15:0 reads the slot count of the build */
 #define INR_RESET_CONFIG               0x04000200u
+
 #define INR_RESET_TIMEOUT              4096u
 #define INR_RESET_RETRIES              3u
 #define INR_RESET_RETENTION            16384u
