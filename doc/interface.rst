@@ -133,7 +133,10 @@ A contribution carries either the group's type or its accumulation type
 its upward partial in the accumulation type and its RESULT in the group's
 type, and it accepts a RESULT in either. The engine accumulates every
 floating-point type in FP32 and narrows the final result to the group's type
-when it multicasts it.
+when it multicasts it. FP32 min and max are the minimum and maximum operations
+of IEEE 754-2019, in which a NaN operand gives the canonical NaN and -0 is
+below +0. A NaN in a reduction result is the canonical NaN 0x7FC00000,
+whatever its operands.
 
 Narrowing rounds to nearest, ties to even, and keeps subnormals. The rules
 at the edges of each format are listed in the following table, where the
@@ -386,7 +389,8 @@ of the named kind (section 6).
      - IDLE
      - Allocate a slot, own quota first, then the shared pool. Enter COLLECT and accept.
        With no slot, NACK (no slot) and drop. A CLOSING group NACKs (stale) with fault
-       STALE instead
+       STALE instead. Slots that a group holds beyond its quota count against the shared
+       pool, so a freed slot returns to the pool first
    * - CONTRIBUTION
      - COLLECT, bit clear
      - Accept and set the bit. A full bitmap completes the operation
@@ -447,11 +451,11 @@ of the named kind (section 6).
      - Drop and count as unexpected
 
 A CONTRIBUTION must be upward, and a RESULT, RETX_REQUEST or NACK downward.
-A packet in the other direction is dropped and counted as unexpected. Replies
-(NACK and ABORT to one sender) go back to the sender's port in the opposite
-direction, which is the parent port for a downward packet. In a CLOSING
-group's closed period every packet that passes the header checks gets a stale
-NACK and fault STALE.
+Outside a closed period, a packet in the other direction is dropped and
+counted as unexpected. Replies (NACK and ABORT to one sender) go back to the
+sender's port in the opposite direction, which is the parent port for a
+downward packet. In a CLOSING group's closed period every packet that passes
+the header checks, in either direction, gets a stale NACK and fault STALE.
 
 An accepted CONTRIBUTION or RESULT has its payload released into the banks.
 Every other packet's payload is dropped. A contribution that finds no slot is
@@ -587,12 +591,14 @@ Destroy  CLOSING          Status CLOSING
 Query    any              Status OK with the group state
 =======  ===============  ==================================================================
 
-A CLOSING group opens no new operation. Open operations finish or abort under
-the normal retry bound, and retained and aborted entries run to their normal
-release. When no entry holds a slot or is ABORTED, the closed period starts.
-For one retention time every packet for the group that passes the header
-checks is answered with a stale NACK and fault STALE. The group then becomes
-FREE, and its quota returns to the pool.
+A CLOSING group opens no operation for a contribution. An ABORT for an IDLE
+entry is handled as in section 4.4, and its ABORTED entry delays the closed
+period until it is released. Open operations finish or abort under the normal
+retry bound, and retained and aborted entries run to their normal release.
+When no entry holds a slot or is ABORTED, the closed period starts. For one
+retention time every packet for the group that passes the header checks is
+answered with a stale NACK and fault STALE. The group then becomes FREE, and
+its quota returns to the pool.
 
 Register Map
 ============
@@ -623,8 +629,10 @@ Offset   Name              Access  Reset         Fields
                                                  22:20 type, 25:24 operator
 0x110    GRP_QUOTA         RW      0             9:0 quota
 0x114    GRP_CMD           WO      0             1:0 command: 1 create, 2 destroy, 3 query.
-                                                 A write while busy answers SLVERR and is ignored
-0x118    GRP_STATUS        RO      0             0 busy, 7:4 status, 9:8 group state
+                                                 A write while busy, of any code, answers
+                                                 SLVERR and is ignored
+0x118    GRP_STATUS        RO      0             0 busy, 7:4 status, 9:8 group state. The
+                                                 group state is that after the command
 0x11C    GRP_BASE          RW      0             15:0 window base of a created group
 0x200    FAULT_HEAD0       RO      0             31 valid, 28:24 kind, 9:0 group
 0x204    FAULT_HEAD1       RO      0             15:0 sequence, 24:16 slot
@@ -636,10 +644,10 @@ Offset   Name              Access  Reset         Fields
 =======  ================  ======  ============  ==================================================
 
 Bits outside a register's listed fields are not stored and read as 0.
-Write-only registers read as 0. FAULT_HEAD0 to FAULT_HEAD2 read as 0 while
-the queue is empty, and IRQ_STATUS does not depend on IRQ_ENABLE. A write of
-command code 0 is ignored. A new command clears the status and state fields
-of GRP_STATUS.
+Write-only registers read as 0. FAULT_HEAD0 to FAULT_HEAD2 read as 0 while the
+queue is empty, and IRQ_STATUS does not depend on IRQ_ENABLE. A write of
+command code 0 while no command is busy is ignored. A new command clears the
+status and state fields of GRP_STATUS.
 
 Command status codes are 0 OK, 1 EXISTS, 2 CLOSING, 3 NO_QUOTA, 4 NOT_FOUND
 and 5 BAD_CONFIG. Group states are 0 FREE, 1 ACTIVE and 2 CLOSING. The staging
@@ -776,19 +784,20 @@ listed in the following table.
        beat of the stored RESULT. Order free. Neither aborts
    * - A command and traffic for one group
      - Handled in event pipeline order. A command reaches the pipeline two cycles after
-       the write of GRP_CMD and goes ahead of waiting headers. A header reaches it four
-       cycles after its first beat is accepted when nothing waits ahead of it, and at
-       most 35 cycles after plus one cycle for every event of another kind that the
-       pipeline takes from the fourth cycle on. The 35 cycles allow for seven headers of
-       its own ingress ahead of it and three of the other ingresses before each of those
-       eight, because an ingress holds at most eight headers that the pipeline has not
-       taken and the pipeline takes the ingresses in turn. Commands, timer events,
-       send-done reports, slot events and the slot release and group deadline events
-       that some decisions add all go ahead of headers, so the wait has no bound while
-       they keep arriving. A packet whose first beat is accepted after GRP_STATUS shows
-       the command done sees its effect. One accepted three or more cycles before
-       GRP_CMD is written, while no other packet is in any ingress, does not. Otherwise
-       the order is free
+       the write of GRP_CMD and goes ahead of waiting headers. The event pipeline takes
+       one event a cycle, shared by the headers of the four ingresses and the internal
+       events that go ahead of them. A header reaches it four cycles after its first
+       beat is accepted when nothing waits ahead of it, and at most 35 cycles after plus
+       one cycle for every event of another kind that the pipeline takes from the fourth
+       cycle on. The 35 cycles allow for seven headers of its own ingress ahead of it
+       and three of the other ingresses before each of those eight, because an ingress
+       holds at most eight headers that the pipeline has not taken and the pipeline
+       takes the ingresses in turn. Commands, timer events, send-done reports, slot
+       events and the slot release and group deadline events that some decisions add all
+       go ahead of headers, so the wait has no bound while they keep arriving. A packet
+       whose first beat is accepted after GRP_STATUS shows the command done sees its
+       effect. One accepted three or more cycles before GRP_CMD is written, while no
+       other packet is in any ingress, does not. Otherwise the order is free
    * - A timer event and a command of one group in one cycle
      - The timer event is taken first and the command in a later cycle, so the command
        sees the timer event's effect. A create that meets the end of the closed period
@@ -827,8 +836,9 @@ listed in the following table.
        beat of the packet that let the slot go (an ABORT, for example). A slot with a send
        outstanding is freed by the send-done of its last send instead, and the header must
        then be taken 7 or more cycles after that send-done. Either figure grows while
-       other release events wait, or while an ingress has still to deliver the payload of
-       a packet that it accepted before the slot was freed
+       other release events wait. While an ingress has still to deliver the payload of a
+       packet that it accepted before the slot was freed, the header must also be taken
+       2 or more cycles after the last beat of every such packet has left its ingress
 
 Reset
 =====

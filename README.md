@@ -152,7 +152,7 @@ always ready, averaged over 20,000 cycles.
 | BF16 throughput at the root, random start offsets | at least 1,392 payload bits per cycle | 1,583 | `make test BENCH=top TESTCASE=test_throughput` |
 | FP32 throughput at a node that is not the root | reported only, bounded by the parent's slice | 2,790 | `make test BENCH=top TESTCASE=test_throughput_nonroot` |
 | Latency, completing contribution's first beat to first upstream beat | at most 48 cycles | 35 | `make test BENCH=top TESTCASE=test_latency` |
-| Recovery, 2,000 operations over 32 groups, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
+| Recovery, 2,000 operations over 32 groups, 24 of two children and 8 of three, one element per contribution, four operations open per group (a child sends operation s + 4 once every child of its group has ended s), a child's resend 1,024 cycles after its last send, TIMEOUT 1,024, 1% contribution and result loss, 0.5% duplication, three retries | at least 99.5% complete in the network, the rest reported aborts within four timeouts | 2,000 of 2,000 (100.00%) completed | `make test TESTCASE=test_loss_recovery SEED=11` |
 | Crossbar, four ingresses in lockstep, banks always ready | at least 2.72 beats per cycle | 3.656 | `make test BENCH=xbar TESTCASE=test_throughput_lockstep` |
 | Crossbar, random start offsets | at least 2.72 beats per cycle | 3.737 | `make test BENCH=xbar TESTCASE=test_throughput_random_offsets` |
 | Bank, four beats per word in lockstep | one beat per cycle | 1.000 | `make test BENCH=bank TESTCASE=test_lockstep_rate` |
