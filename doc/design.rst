@@ -1011,11 +1011,17 @@ does not wrap. The compare against the limit and the compare against the
 written value are made in parallel, and the written value selects between
 them. A refused write answers SLVERR and leaves both registers unchanged.
 
-The fault queue holds 64 records in flops. A record from the event pipeline
-goes first, and the ingresses are served round robin in the cycles without
-one. A record of either source that meets a full queue is taken and lost,
-and FAULT_OVERFLOW counts it, so an ingress never waits on a full queue. A
-record and a pop in the same cycle both take effect.
+The fault queue holds 64 records in flops. Each ingress hands its records to
+a two-entry buffer in the fault unit. The ready to the ingress is a flop that
+is high while the second entry is free, so no output of the unit depends on
+an input in the same cycle. A record from the event pipeline goes first, and
+the buffered records are served round robin in the cycles without one. The
+second entry takes a record accepted while the first one waits, which lets a
+single ingress deliver a record every cycle. An ingress record reaches the
+queue one cycle after it is accepted at the earliest. A record of either
+source that meets a full queue is taken and lost, and FAULT_OVERFLOW counts
+it, so a buffer never waits on a full queue. A record and a pop in the same
+cycle both take effect.
 
 Each ingress keeps its header-error records in a four-entry queue in front of
 the fault unit and drops a record that finds that queue full. The drop is

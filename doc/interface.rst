@@ -667,9 +667,10 @@ whose operation held a slot, and it is 0 in every other record. A
 header-error record of an ingress carries the low 10 bits of the group field
 and the low 6 bits of the rank field as they were received.
 
-Header-error records from each ingress wait in a four-entry queue in front of
-the fault queue. A record that finds the fault queue or its ingress's queue
-full is lost, and a lost header-error record still steps its error counter.
+Header-error records from each ingress wait in six places in front of the
+fault queue, four in the ingress's queue and two in the fault unit. A record
+that finds the fault queue full, or all six places of its ingress taken, is
+lost, and a lost header-error record still steps its error counter.
 Every lost record increments FAULT_OVERFLOW, and up to five can be counted in
 one cycle (one at the fault queue and one at each ingress queue).
 FAULT_OVERFLOW is 32 bits, wraps and is cleared only by reset, as the counters

@@ -38,46 +38,100 @@ module inr_fault
   localparam int LOSS_W = $clog2(PORTS + 2);
 
   // ============================================================================
+  // Ingress buffers
+  // ============================================================================
+
+  // Every ingress feeds a two-entry buffer, so ready comes from a flop. The
+  // second entry takes the record accepted while the event pipeline holds the
+  // queue, so one ingress can still deliver a record every cycle.
+  logic   [PORTS-1:0] hold_valid_r;
+  logic   [PORTS-1:0] hold_valid_nxt;
+  fault_t [PORTS-1:0] hold_r;
+  logic   [PORTS-1:0] spare_valid_r;
+  logic   [PORTS-1:0] spare_valid_nxt;
+  fault_t [PORTS-1:0] spare_r;
+  logic   [PORTS-1:0] accept;
+  logic   [PORTS-1:0] taken;
+
+  assign o_ing_fault_ready = i_rst_n ? ~spare_valid_r : '0;
+  assign accept            = i_ing_fault_valid & ~spare_valid_r;
+
+  always_comb begin
+    hold_valid_nxt  = hold_valid_r;
+    spare_valid_nxt = spare_valid_r;
+    for (int port = 0; port < PORTS; port++) begin
+      if (taken[port]) begin
+        hold_valid_nxt[port]  = spare_valid_r[port] || accept[port];
+        spare_valid_nxt[port] = 1'b0;
+      end else if (accept[port]) begin
+        hold_valid_nxt[port]  = 1'b1;
+        spare_valid_nxt[port] = hold_valid_r[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r  <= '0;
+      spare_valid_r <= '0;
+    end else begin
+      hold_valid_r  <= hold_valid_nxt;
+      spare_valid_r <= spare_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (taken[port] && spare_valid_r[port]) hold_r[port] <= spare_r[port];
+      else if (accept[port] && (taken[port] || !hold_valid_r[port]))
+        hold_r[port] <= i_ing_fault[port];
+      if (accept[port] && hold_valid_r[port] && !taken[port]) spare_r[port] <= i_ing_fault[port];
+    end
+  end
+
+  // ============================================================================
   // Record arbitration
   // ============================================================================
 
   logic                queue_full;
   logic                room;
+  logic                take;
   logic                push;
   fault_t              push_record;
   logic                lost;
-  logic   [ PORTS-1:0] ing_grant;
   logic   [PORT_W-1:0] ing_index;
   logic                ing_any;
   logic   [PORT_W-1:0] last_port_r;
 
-  assign room = !queue_full || i_pop;
-
-  // Round robin over the ingresses
+  // Round robin over the buffered records
   always_comb begin
-    ing_grant = '0;
     ing_index = '0;
     ing_any   = 1'b0;
     for (int offset = 1; offset <= PORTS; offset++) begin
-      if (!ing_any && i_ing_fault_valid[PORT_W'(last_port_r+PORT_W'(offset))]) begin
+      if (!ing_any && hold_valid_r[PORT_W'(last_port_r+PORT_W'(offset))]) begin
         ing_any   = 1'b1;
         ing_index = PORT_W'(last_port_r + PORT_W'(offset));
       end
     end
-    if (ing_any) ing_grant[ing_index] = 1'b1;
   end
 
-  // The event pipeline has no ready, so it takes the cycle and the ingress
-  // record waits. A record that meets a full queue is taken and counted as
-  // lost in FAULT_OVERFLOW, and ready is held low during reset.
-  assign o_ing_fault_ready = (i_rst_n && !i_pipe_fault_valid) ? ing_grant : '0;
-  assign push              = room && (i_pipe_fault_valid || ing_any);
-  assign push_record       = i_pipe_fault_valid ? i_pipe_fault : i_ing_fault[ing_index];
-  assign lost              = !room && (i_pipe_fault_valid || ing_any);
+  // The event pipeline has no ready, so it takes the cycle and the buffered
+  // records wait. A record that meets a full queue is taken and counted as
+  // lost in FAULT_OVERFLOW.
+  always_comb begin
+    taken = '0;
+    if (ing_any && !i_pipe_fault_valid) taken[ing_index] = 1'b1;
+  end
+
+  assign room        = !queue_full || i_pop;
+  assign take        = i_pipe_fault_valid || ing_any;
+  assign push        = room && take;
+  assign push_record = i_pipe_fault_valid ? i_pipe_fault : hold_r[ing_index];
+  assign lost        = !room && take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_port_r <= '0;
-    else if (|o_ing_fault_ready) last_port_r <= ing_index;
+    else if (|taken) last_port_r <= ing_index;
   end
 
   // ============================================================================
@@ -107,8 +161,7 @@ module inr_fault
   logic [COUNTER_W-1:0] overflow_r;
   logic                 irq_r;
 
-  // The ingress drops come from flops, so the queue's own loss is the only
-  // deep input to the add
+  // Losses of the cycle
   always_comb begin
     loss_count = LOSS_W'(lost);
     for (int port = 0; port < PORTS; port++) begin
@@ -150,16 +203,17 @@ module inr_fault
   // ============================================================================
 
 `ifndef SYNTHESIS
-  a_one_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ing_fault_ready));
+  a_spare_behind_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (spare_valid_r & ~hold_valid_r) == '0);
 
-  a_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_ing_fault_ready & ~i_ing_fault_valid) == '0);
+  a_taken_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (taken & ~hold_valid_r) == '0);
 
-  a_pipe_first :
+  a_ingress_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pipe_fault_valid |-> o_ing_fault_ready == '0);
+      !i_pipe_fault_valid && |hold_valid_r |-> $onehot(
+      taken
+  ));
 
   // Checked on the next value rather than across the edge, so a test can
   // load the count near the top to reach the wrap
@@ -179,6 +233,21 @@ module inr_fault
         i_ing_fault_valid[port] && $stable(
         i_ing_fault[port]
     ));
+
+    a_pipe_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_valid_r[port] && i_pipe_fault_valid |=> hold_valid_r[port] && $stable(
+        hold_r[port]
+    ));
+
+    a_buffer_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spare_valid_r[port] && taken[port] |=> hold_valid_r[port] && hold_r[port] == $past(
+        spare_r[port]
+    ));
+
+    c_full_rate :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) taken[port] ##1 taken[port] ##1 taken[port]);
   end
 `endif
 

@@ -114,42 +114,44 @@ class FaultModel:
 
     def __init__(self):
         self.queue = deque()
+        self.buffers = [deque() for _ in range(PORTS)]
         self.overflow = 0
         self.last_port = 0
         self.irq = False
         self.counts = [0] * len(COUNTERS)
 
-    def expected_ready(self, pipe_valid, ing_valid, pop):
-        """Ready vector for this cycle: the pipeline first, then round robin.
-        An ingress record is taken even when the queue is full, and lost."""
-        if pipe_valid:
-            return 0
-        for offset in range(1, PORTS + 1):
-            port = (self.last_port + offset) % PORTS
-            if ing_valid[port]:
-                return 1 << port
-        return 0
+    def expected_ready(self):
+        """Ready vector for this cycle. Each ingress hands its records to a
+        two-entry buffer and is ready while the buffer has a free entry."""
+        return sum(1 << port for port in range(PORTS) if len(self.buffers[port]) < 2)
 
     def step(self, pipe_record, ing_records, ready, pop, irq_enable, ing_lost=0):
-        """Advance one clock edge. pipe_record is None when not valid, and
-        ing_lost has a bit set for every ingress queue that lost a record."""
+        """Advance one clock edge. pipe_record is None when not valid, ing_records
+        holds the record each ingress offers or None, and ing_lost has a bit set
+        for every ingress queue that lost a record. The queue takes the
+        pipeline's record first, then the buffered records in round robin, and
+        a record that meets a full queue is taken and lost."""
         self.irq = bool(self.queue) and irq_enable
         room = len(self.queue) < QUEUE_DEPTH or pop
         lost = bin(ing_lost).count("1")
         if pop:
             self.queue.popleft()
-        if pipe_record is not None:
+        record = pipe_record
+        if record is None:
+            for offset in range(1, PORTS + 1):
+                port = (self.last_port + offset) % PORTS
+                if self.buffers[port]:
+                    record = self.buffers[port].popleft()
+                    self.last_port = port
+                    break
+        if record is not None:
             if room:
-                self.queue.append(pipe_record)
+                self.queue.append(record)
             else:
                 lost += 1
-        elif ready:
-            port = ready.bit_length() - 1
-            if room:
-                self.queue.append(ing_records[port])
-            else:
-                lost += 1
-            self.last_port = port
+        for port in range(PORTS):
+            if ready >> port & 1 and ing_records[port] is not None:
+                self.buffers[port].append(ing_records[port])
         self.overflow = (self.overflow + lost) & COUNTER_MASK
 
     def count(self, ingress, banks, pipe, egress):

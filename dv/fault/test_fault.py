@@ -143,9 +143,9 @@ class FaultBench:
 
         # Arbitration
         ready = int(dut.o_ing_fault_ready.value)
-        expected = model.expected_ready(pipe_record is not None, ing_valid, pop)
+        expected = model.expected_ready()
         assert ready == expected, f"ingress ready {ready:04b} expected {expected:04b}"
-        if pipe_record is not None and any(ing_valid):
+        if pipe_record is not None and any(model.buffers):
             self.pipe_waits += 1
 
         # Counter read of the index presented last cycle
@@ -161,7 +161,7 @@ class FaultBench:
         # Advance the model across the edge
         model.step(pipe_record, self.offered, ready, pop, bool(self.irq_enable), lost)
         for port in range(PORTS):
-            if ready >> port & 1:
+            if ready >> port & 1 and self.offered[port] is not None:
                 self.offered[port] = None
                 self.handshakes[port] += 1
         model.count(ingress, banks, pipe, egress)
@@ -178,8 +178,12 @@ class FaultBench:
         return ([pick(INGRESS_PULSES) for _ in range(PORTS)], [pick(BANK_PULSES) for _ in range(BANKS)],
                 pick(PIPE_PULSES), pick(EGRESS_PULSES))
 
+    def ingress_pending(self):
+        """Records still waiting at the bench or in the unit's ingress buffers."""
+        return any(self.offered) or any(self.waiting) or any(self.model.buffers)
+
     async def drain(self):
-        while self.model.queue or any(self.offered) or any(self.waiting):
+        while self.model.queue or self.ingress_pending():
             await self.cycle(pop=True)
 
     async def read_all_counters(self):
@@ -231,10 +235,10 @@ async def test_overflow(dut):
         bench.waiting[port].extend(random_record(rng) for _ in range(3))
     # Twelve ingress records need twelve cycles without a pipeline record
     for _ in range(100):
-        if not any(bench.offered) and not any(bench.waiting):
+        if not bench.ingress_pending():
             break
         await bench.cycle(pipe_record=random_record(rng) if rng.random() < 0.3 else None)
-    assert not any(bench.offered) and not any(bench.waiting), "ingress record held while full"
+    assert not bench.ingress_pending(), "ingress record held while full"
     assert int(dut.o_level.value) == QUEUE_DEPTH
     lost = bench.model.overflow
     assert lost >= 40 + 3 * PORTS, f"overflow {lost} after {3 * PORTS} ingress records"
@@ -264,8 +268,8 @@ async def overflow_traffic(bench, cycles, losses):
         if rng.random() < 0.3:
             bench.waiting[rng.randrange(PORTS)].append(random_record(rng))
 
-        # Without a pipeline record the arbiter grants a waiting ingress record
-        ingress_waits = any(bench.offered) or any(bench.waiting)
+        # Without a pipeline record the arbiter grants a buffered ingress record
+        ingress_waits = any(bench.model.buffers)
         send = rng.random() < 0.6 or (five and not ingress_waits)
         pipe = random_record(rng) if send else None
 
