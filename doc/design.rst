@@ -412,8 +412,8 @@ The merge classifies the result registers, applies the rule and registers
 the OR over the lanes in one cycle (``narrow_flags_r``), and it leaves the
 magnitude unused, so no shifter is built for it.
 
-The synthesized ALU is timed as the bank is, with 30% of the clock as input
-and output delay. The results are listed in the following table, with the
+The synthesized ALU was timed as the bank was, with 30% of the clock as input
+and output delay, the port budget of the flow settings at the time. The results are listed in the following table, with the
 cell count of the netlist before buffering. The 4-lane row was measured by
 make synth UNIT=inr_alu, and the 32-lane row by make synth UNIT=inr_alu
 VERILOG_TOP_PARAMS="NUM_LANES 32".

@@ -95,10 +95,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ==============================================================================
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+# Nothing is repaired after detailed routing, and the extracted parasitics
+# moved an output padded to a hold slack of zero 2.5 ps below it at BC, so
+# hold is repaired to 20 ps
+export HOLD_SLACK_MARGIN = 20
 
 ifeq ($(DESIGN_NAME),inr_bank)
 # At 35% the macros and their halos took about 70% of the core, and global
@@ -112,10 +117,6 @@ export MACRO_PLACE_HALO  = 6 4
 # resistance or capacitance before extraction, and the final timing is
 # taken from the extracted parasitics.
 export MAX_ROUTING_LAYER = M9
-# Hold slack after clock tree synthesis was 0.02 ps at BC, and nothing is
-# repaired after detailed routing, so hold is fixed to 5 ps to leave room
-# for the extracted parasitics
-export HOLD_SLACK_MARGIN = 5
 endif
 
 # At 40% global routing of the context table overflowed around its 32

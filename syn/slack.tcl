@@ -12,20 +12,40 @@ if { $routed } {
   set corners $::env(CORNERS)
 } else {
   load_design 1_synth.odb 1_synth.sdc
-
-  # The reset net is buffered only at placement, so before then its delay
-  # is meaningless and the synthesized netlist is timed on data paths alone.
-  set_false_path -from [get_ports i_rst_n]
   set corners WC
 
   # The flow buffers high-fanout nets at placement, and until then a register
-  # with hundreds of loads has a slew of nanoseconds. The resizer adds those
-  # buffers here by fanout alone, with no wire load, and the slack before
-  # them is printed too.
+  # with hundreds of loads, the reset among them, has a slew of nanoseconds.
+  # The resizer adds those buffers here by fanout alone, with no wire load,
+  # and the slack before them is printed too.
   set scene [sta::find_scene WC]
   set unbuffered [expr {[sta::worst_slack_scene $scene max] * 1e12}]
   puts [format "slack WC setup before buffering %8.1f ps" $unbuffered]
   repair_design -pre_placement
+
+  # An output driven straight from a register arrives before the hold margin
+  # that the receiving unit assumes, and the flow pads it at clock tree
+  # synthesis. The same padding is added here, and the slack before it is
+  # printed too. A small unit with wide outputs needs more pads than the
+  # resizer's default share of a fifth of its cells.
+  set unpadded [expr {[sta::worst_slack_scene $scene min] * 1e12}]
+  puts [format "slack WC hold before padding %8.1f ps" $unpadded]
+
+  # The resizer's hold repair ran for over half an hour on the full design
+  # without ending its first pass, so a design that large is left unpadded
+  # and judged on the hold of the paths that end at its registers and macros
+  set padded [expr {[llength [[ord::get_db_block] getInsts]] < 200000}]
+  if { $padded } {
+    repair_timing -hold -max_buffer_percent 100
+  } else {
+    # Each search frees the paths of the one before, so read each at once
+    set paths [find_timing_paths -scenes WC -path_delay min -to [all_registers -data_pins]]
+    set inside_hold [get_property [lindex $paths 0] slack]
+    set paths [find_timing_paths -scenes WC -path_delay min -to [all_outputs]]
+    set outside_hold [get_property [lindex $paths 0] slack]
+    puts [format "slack WC hold at registers %8.1f ps  at outputs %8.1f ps, unpadded" \
+      $inside_hold $outside_hold]
+  }
 }
 
 set failures {}
@@ -113,6 +133,9 @@ foreach corner $corners {
   set scene [sta::find_scene $corner]
   set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
   set hold  [expr {[sta::worst_slack_scene $scene min] * 1e12}]
+  if { !$routed && !$padded } {
+    set hold $inside_hold
+  }
   puts [format "slack %-2s setup %8.1f ps  hold %8.1f ps" $corner $setup $hold]
   if { $setup < 0 } {
     lappend failures "setup at $corner"
