@@ -1175,6 +1175,7 @@ pipe       inr_ctx, inr_slot and inr_track      Event pipeline model
 retx       inr_retx                             Deadline model
 fault      inr_fault                            Fault unit model
 csr        inr_csr                              Register model
+csr_slots  inr_csr built with 64 slots          CONFIG from the slot and group counts
 top        inr_top                              Reference model of the node
 =========  ===================================  ===============================================
 
@@ -1277,7 +1278,7 @@ Faults, counters and interrupt     top::test_faults_and_counters, top::test_stal
                                    top::test_header_error_burst, ingress::test_fault_lost
 Registers and timer rule           top::test_registers, top::test_retention_rule,
                                    csr::test_reset_values, csr::test_retention_rule,
-                                   csr::test_read_meets_write
+                                   csr::test_read_meets_write, csr_slots::test_config_slot_count
 Register header                    csr::test_register_header, csr::test_register_header_fields,
                                    csr::test_register_header_codes
 Egress back-pressure               top::test_egress_backpressure, top::test_abort_behind_stalled_sends,

@@ -168,15 +168,15 @@ table.
 | Coverage | `make coverage-report` | 99.1% of line points (750 of 757) and 99.8% of branch points (960 of 962), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
-| Full-design synthesis | `make synth` | 1,925,240 cells before buffering and 2,203,218 after, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +408.8 ps setup and +73.8 ps hold at WC before placement once buffered |
-| Layout | `make pnr UNIT=...` | Fifteen units or submodules routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), six of them on this tree's logic. The other nine were routed on earlier trees, and each unit's logic there is the same as on this tree (below). inr_bank at 64 slots and inr_xbar are not routed on this tree (see known issues) |
+| Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
+| Layout | `make pnr UNIT=...` | Under the port budgets of this tree, inr_csr, inr_egress_ctx, inr_fault, inr_egress_done_queue, inr_ingress_align and inr_alu are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_ctx, inr_slot, inr_ingress_release, inr_egress_window and inr_bank at 64 slots miss setup before placement on combinational paths from data inputs to outputs, and inr_track, inr_retx, inr_ingress_parse, inr_egress_pack, inr_egress_pending and inr_xbar are not laid out under these budgets yet (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` of this tree's logic (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
 
 `make test` runs each unit's bench under `dv/` (`alu`, `bank`, `ingress`,
 `xbar`, `egress`, `pipe` for inr_ctx, inr_slot and inr_track together,
-`retx`, `fault` and `csr`) and the top-level tests of `dv/top` against the
+`retx`, `fault`, `csr`, and `csr_slots` for inr_csr built with 64 slots) and the top-level tests of `dv/top` against the
 reference model in `dv/model`, with checkers of the AXI4-Stream and
 AXI4-Lite handshake rules bound to every port of `inr_top`. `make formal`
 proves ordering, exclusive slot ownership, exactly-once acceptance and
@@ -220,15 +220,25 @@ following table.
 | whole design | 750 of 757 (99.1%) | 960 of 962 (99.8%) |
 
 `make synth` synthesized the full design at 512 slots with the flow's area
-script, alone on four threads of an 8-core machine that ran only small test
-and model builds beside it. Yosys took 43 minutes with a peak of 7.6 GB, and
-the whole target 1 hour 6 minutes with a peak of 10.4 GB. The timing step
-buffered 697,919 high-fanout nets with 277,978 buffers. Before placement at
-the slow corner with a 1,739 ps clock, data pins only and no wire load, the
-worst setup slack is -6,108.8 ps before buffering and +408.8 ps after it, and
-the worst hold slack is +73.8 ps, so the design meets 575 MHz at this stage.
-The worst path runs from a bank's ALU input register to a beat-placement
-register of an egress window, 36 levels. The run took the RTL of this tree.
+script, alone on eight threads of an 8-core machine that ran only small test
+and unit synthesis builds beside it. Yosys took 39 minutes. The timing step,
+run again on the same netlist after the hold padding below was limited to
+smaller designs, took 17 minutes with a peak of 10.6 GB. It buffered 697,919
+high-fanout nets, the reset among them, with 277,978 buffers. Before
+placement at the slow corner with a 1,739 ps clock and no wire load, the
+worst setup slack is -6,108.8 ps before buffering and +288.6 ps after it, and
+the worst hold slack is +69.6 ps at registers and +1.4 ps at outputs, so the
+design meets 575 MHz at this stage. The reset is timed with every other
+input, with no exception. Its worst path is the gating of `o_axil_rvalid`
+(+288.6 ps, 7 levels), and its paths to registers are not among the 20,000
+worst endpoints, whose slack reaches +419.7 ps. The next paths run from
+`i_txN_tready` to an egress output queue (+303.7 ps, 16 levels) and from a
+bank's ALU input register to a beat-placement register of an egress window
+(+408.8 ps, 36 levels). The outputs are not padded for the hold margin of the
+port budgets, because the resizer's hold repair ran for more than half an
+hour on the full design without finishing its first pass and was stopped.
+The netlist is that of this tree before the fault unit's ingress buffers were
+added.
 The cells of each unit in the buffered netlist are listed in the following
 table.
 
@@ -248,32 +258,59 @@ table.
 | inr_top (buffers between units) | 1 | 3,319 | 0 |
 | Total | | 2,203,218 | 2,795 |
 
-Each unit was also synthesized alone, with 30% of the clock as input and
-output delay, giving the figures of the following table. The cell counts
-include the resizer's buffers. inr_bank, inr_alu, inr_track, inr_slot and
-inr_csr were measured on this tree's RTL, inr_egress before the egress port was split into
-submodules, and the other units on earlier trees. Every unit's hold slack is positive
-(+37.0 ps or more).
+Every unit and the full design are constrained by the one
+`syn/constraint.sdc`. A data input and an output each have a maximum delay of
+half the 1,739 ps period, so a path from a register in one unit to a register
+in the next fits in one period when both units meet their budgets. The
+minimum delay is +5% of the period (87 ps) at inputs and -5% at outputs, so
+a unit pads its outputs to supply the hold margin that the inputs of its
+neighbours assume. The reset has a maximum delay of 20% of the period, the
+time taken above the unit by the reset register and its distribution, which
+leaves most of the period for the unit's own reset tree and the reset gating
+of its handshake outputs. These budgets give a combinational path from a
+data input to an output no time at all, so a unit with such a path misses
+setup by the path's own delay.
 
-| Unit synthesized by `make synth UNIT=...` | Cells | RAM macros | Setup slack before buffering | Setup slack |
-|---|---|---|---|---|
-| inr_bank, 64 slots | 51,551 | 99 | +208.3 ps | +497.8 ps |
-| inr_xbar | 99,748 | 0 | +875.6 ps | +805.8 ps |
-| inr_ingress | 77,829 | 46 | +752.2 ps | +705.2 ps |
-| inr_slot | 37,614 | 12 | +293.6 ps | +244.6 ps |
-| inr_retx | 29,043 | 20 | +884.6 ps | +857.9 ps |
-| inr_fault | 24,193 | 0 | +332.6 ps | +286.0 ps |
-| inr_track, 512 slots | 26,300 | 8 | +386.8 ps | +445.5 ps |
-| inr_ctx | 9,884 | 32 | +126.0 ps | +127.9 ps |
-| inr_csr | 3,032 | 0 | +932.2 ps | +950.2 ps |
-| inr_alu, 4 lanes | 14,380 | 0 | +475.6 ps | +402.7 ps |
-| inr_alu, 32 lanes | 112,155 | 0 | +385.2 ps | +336.2 ps |
-| inr_egress | 503,120 | 15 | +303.1 ps | +308.1 ps |
+Each unit synthesized alone under these budgets gives the figures of the
+following table, before placement at WC with no wire load. Setup is given
+before and after the resizer's buffering and hold padding, and hold after
+padding. inr_fault, inr_csr and inr_egress_ctx were measured on this tree,
+and the other units on this tree before the fault unit's ingress buffers
+were added, which no other unit contains.
 
-The 32-lane row of inr_alu was measured by `make synth UNIT=inr_alu
-VERILOG_TOP_PARAMS="NUM_LANES 32"`. Before the narrowing flags were
-registered, that run failed setup by 53.0 ps after buffering, on the path from
-the type register through the 32 lanes' flag logic to `o_narrow_flags`.
+| Unit synthesized by `make synth UNIT=...` | Size | Cells | RAM macros | Setup before buffering | Setup | Hold | Worst path |
+|---|---|---|---|---|---|---|---|
+| inr_csr | full | 3,491 | 0 | +352.7 ps | +288.6 ps | +81.7 ps | `i_rst_n` to `o_rvalid` |
+| inr_fault | full | 26,465 | 0 | +292.1 ps | +266.1 ps | +90.3 ps | queue head pointer to `o_head` |
+| inr_ctx | full | 10,458 | 32 | -479.5 ps | -541.8 ps | +38.5 ps | `i_hdr_valid` to `o_hdr_ready`, input to output |
+| inr_slot | full | 38,682 | 12 | -402.0 ps | -451.0 ps | +69.6 ps | `i_trunc_valid` to `o_trunc_ready`, input to output |
+| inr_track | full | 27,025 | 8 | +39.0 ps | +9.4 ps | +69.6 ps | register to `o_count` |
+| inr_retx | full | 29,171 | 20 | +545.0 ps | +538.9 ps | +69.6 ps | `i_timer_ready` to the group wheel |
+| inr_ingress_parse | full | 20,191 | 0 | +426.7 ps | +338.1 ps | +100.5 ps | `i_tvalid` to the ready register |
+| inr_ingress_align | full | 20,869 | 46 | +68.5 ps | +334.7 ps | +60.9 ps | register to `o_head_meta` |
+| inr_ingress_release | full | 41,860 | 0 | -287.2 ps | -345.5 ps | +38.2 ps | `i_head_valid` to `o_desc_free`, input to output |
+| inr_xbar | QUEUE_DEPTH 1 | 95,342 | 0 | +505.4 ps | +448.9 ps | +100.4 ps | register to `o_bank_beat` |
+| inr_bank | NUM_SLOTS 64 | 54,733 | 99 | -203.6 ps | -197.8 ps | +37.0 ps | `i_rd_valid` to `o_beat_ready`, input to output |
+| inr_alu | NUM_LANES 4 | 14,652 | 0 | +127.8 ps | +54.9 ps | +69.6 ps | `i_data` to a lane's early result |
+| inr_egress_window | WINDOW_BEATS 4 | 37,180 | 0 | -395.1 ps | -456.6 ps | +54.5 ps | `i_next` to `o_head_data`, input to output |
+| inr_egress_pack | full | 34,788 | 0 | +173.1 ps | +50.7 ps | +69.6 ps | register to `o_beat` |
+| inr_egress_ctx | full | 2,335 | 0 | +386.0 ps | +359.6 ps | +93.9 ps | state register to `o_probe_valid` |
+| inr_egress_pending | full | 2,264 | 15 | +524.0 ps | +309.0 ps | +37.0 ps | `o_head_valid` register to `o_count` |
+| inr_egress_done_queue | full | 5,207 | 0 | +431.8 ps | +265.0 ps | +82.5 ps | read pointer to `o_data` |
+
+Five units have combinational paths from data inputs to outputs, all of them
+a ready or read decision taken from a valid or request of the same cycle:
+inr_ctx (the event pipeline's choice among headers, commands, timer events,
+send-done reports and slot events, up to 541.8 ps), inr_slot (the choice
+among truncation events, 451.0 ps), inr_ingress_release (`o_desc_free`,
+`o_pop` and `o_read` from the queue head, 345.5 ps), inr_egress_window (the
+next-beat and read-back choices, 456.6 ps) and inr_bank (`i_rd_valid` to
+`o_beat_ready`, 197.8 ps, and the ALU result forwarded to `o_alu_acc`, 52.1
+ps). inr_fault had the same kind of path until its ingress buffers were
+added. The hold figures are those of the slow corner alone, and at the fast
+corner the padding left small negative hold in inr_ingress_align,
+inr_ingress_release, inr_egress_done_queue and inr_bank, which clock tree
+synthesis pads again in a layout.
 
 `make pnr` takes each unit through the OpenROAD flow from the one
 `syn/config.mk` and `syn/constraint.sdc`, and `make layout-table UNITS=...`
@@ -287,64 +324,43 @@ inr_egress_pack, inr_egress_ctx, inr_egress_pending and inr_egress_done_queue.
 The logic around those submodules is not laid out: the ingress's header and
 fault queues (about 4,000 cells per ingress), and the egress port's and
 inr_egress's own logic (about 135,000 to 180,000 cells by a generic
-synthesis estimate).
+synthesis estimate). Every row below was laid out on this tree under the
+port budgets above, one unit at a time on eight threads, with only small
+builds beside it.
 
 | Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| inr_fault | full | 22,003 | 3,278.8 | 40.5% | 0 | 0 | +157.7 ps | +92.0 ps | +454.3 ps | +50.0 ps | pass |
-| inr_csr | full | 3,071 | 403.4 | 42.4% | 0 | 0 | +451.3 ps | +96.9 ps | +575.7 ps | +48.1 ps | pass |
+| inr_csr | full | 3,996 | 473.3 | 49.8% | 0 | 0 | +272.0 ps | +99.7 ps | +393.4 ps | +12.1 ps | pass |
+| inr_egress_ctx | full | 3,334 | 344.8 | 59.6% | 0 | 0 | +212.4 ps | +99.3 ps | +584.5 ps | +17.1 ps | pass |
+| inr_fault | full | 24,512 | 3,625.0 | 41.0% | 0 | 0 | +54.5 ps | +91.6 ps | +382.2 ps | +12.8 ps | pass |
+| inr_egress_done_queue | full | 4,856 | 693.5 | 40.5% | 0 | 0 | +196.1 ps | +99.6 ps | +552.7 ps | +15.5 ps | pass |
+| inr_ingress_align | full | 25,072 | 7,766.2 | 27.2% | 0 | 0 | +124.4 ps | +67.3 ps | +445.0 ps | +20.0 ps | pass |
+| inr_alu | NUM_LANES 4 | 14,384 | 2,009.3 | 42.6% | 0 | 0 | +54.3 ps | +61.6 ps | +491.7 ps | +19.6 ps | pass |
+
+The units that are not in that table were last laid out under the earlier
+port budgets, at commit 90bea58 or on trees whose units' logic was the same,
+with an input and output maximum delay of 30% of the period and a minimum
+delay of +5% at inputs and outputs alike. Those budgets do not compose across
+a boundary, so the rows of the following table do not sign off any unit's
+boundaries, and they are kept as the best layouts of those units until each
+is laid out under the present budgets.
+
+| Unit laid out under the earlier port budgets | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
 | inr_ctx | full | 12,498 | 10,500.7 | 26.1% | 0 | 0 | +129.0 ps | +49.9 ps | +420.3 ps | +18.9 ps | pass |
-| inr_alu | NUM_LANES 4 | 13,831 | 1,968.8 | 41.7% | 0 | 0 | +242.8 ps | +60.9 ps | +782.1 ps | +29.3 ps | pass |
 | inr_track | full | 25,330 | 5,685.3 | 41.5% | 0 | 0 | +43.3 ps | +53.4 ps | +679.9 ps | +19.3 ps | pass |
-| inr_egress_ctx | full | 2,286 | 269.2 | 46.5% | 0 | 0 | +569.7 ps | +101.6 ps | +928.8 ps | +49.8 ps | pass |
-| inr_egress_done_queue | full | 4,738 | 685.3 | 40.1% | 0 | 0 | +487.0 ps | +99.7 ps | +898.1 ps | +49.6 ps | pass |
 | inr_ingress_parse | full | 18,419 | 2,855.1 | 43.5% | 0 | 0 | +459.1 ps | +99.8 ps | +845.4 ps | +49.0 ps | pass |
 | inr_egress_pending | full | 3,559 | 4,551.2 | 25.8% | 0 | 0 | +676.8 ps | +54.1 ps | +940.6 ps | +3.0 ps | pass |
 | inr_retx | full | 28,624 | 9,268.8 | 25.6% | 0 | 0 | +407.4 ps | +74.0 ps | +809.0 ps | +20.7 ps | pass |
 | inr_ingress_release | full | 35,963 | 5,142.9 | 41.9% | 0 | 0 | +288.6 ps | +89.9 ps | +532.0 ps | +40.1 ps | pass |
 | inr_egress_pack | full | 33,261 | 4,387.7 | 42.3% | 0 | 0 | +50.1 ps | +59.8 ps | +649.5 ps | +26.0 ps | pass |
 | inr_egress_window | WINDOW_BEATS 4 | 39,349 | 4,577.3 | 29.6% | 0 | 0 | +27.2 ps | +75.8 ps | +329.0 ps | +50.8 ps | pass |
-| inr_ingress_align | full | 22,998 | 7,609.9 | 26.6% | 0 | 0 | +371.2 ps | +73.4 ps | +786.2 ps | +2.8 ps | pass |
 | inr_slot | full | 34,162 | 7,861.1 | 25.6% | 0 | 0 | +121.2 ps | +44.4 ps | +503.1 ps | +21.7 ps | pass |
 
-inr_ctx is laid out at 25% utilization with wider macro halos and routing up
-to M9, as the bank is, and took 2 hours 11 minutes on four threads of a shared
-machine, with a peak of 15.5 GB in detailed routing. inr_alu at 4 lanes took 21
-minutes on eight threads of an otherwise idle machine. Before its narrowing
-flags were registered, inr_alu closed at +71.9 ps WC setup. inr_csr,
-inr_egress_window, inr_track and inr_fault were laid out on this tree, one at
-a time on six threads of an 8-core machine that ran only unit and top-level
-test builds beside them. They took 4, 95, 23 and 15 minutes, with peaks of
-2.8, 14.8, 10.4 and 8.5 GB. inr_ingress_align then took 23 minutes alone on
-eight threads, with a peak of 15.8 GB, and inr_slot took 46 minutes on six
-threads beside unit and top-level test builds, with a peak of 18.0 GB in
-detailed routing. inr_egress_window is laid out at 25%
-utilization, because it has few cells for its 9,458 port bits, and
-inr_ingress_align and inr_slot at 25% with the context table's halos and
-layers, because macros take most of their area.
-
-The other nine rows were laid out on earlier trees. Their RTL differs from
-this tree's only in comments and in a package field that none of them uses
-(the width of the control-drop count). For each of them a Yosys equivalence
-check of the unit at its layout's tree against this tree (read_slang with the
-flow's options and parameters, the register-file macros as black boxes, then
-equiv_make, equiv_simple and equiv_induct, run by hand outside the make
-targets) left no unproven point. Since those checks and the six layouts of
-this tree, the RTL of the laid-out units has changed only in comments,
-formatting, the place of elaboration checks, assertion code that synthesis
-does not read and the names of two registers in inr_slot_owner. This was read
-in the diffs and not checked again by an equivalence run.
-inr_egress_ctx is one of the egress's eight send contexts. It took 13 minutes,
-inr_egress_done_queue 26 minutes and inr_ingress_parse 85 minutes (6.8 GB at
-most in detailed routing), on three threads of a machine that also ran CI and
-another layout. inr_egress_pending took 54 minutes and inr_retx 96 minutes,
-on five threads beside simulation builds, with peaks of 7.6 GB and 16.4 GB in
-detailed routing. inr_retx is laid out at 25% utilization with the context
-table's halos and layers, because at 40% its first routing iterations left
-thousands of violations around its macros. inr_ingress_release took 44
-minutes and inr_egress_pack 37 minutes, on six threads of an 8-core machine
-that ran only unit tests beside them, with peaks of 13.5 GB and 12.3 GB in
-detailed routing.
+inr_ctx, inr_slot, inr_retx, inr_ingress_align and inr_egress_pending are laid
+out at 25% utilization with the bank's 6 by 4 um macro halos and routing up to
+M9, because macros take most of their area, and inr_egress_window at 25%
+because it has few cells for its 9,458 port bits.
 
 ## Known issues
 
@@ -355,7 +371,9 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout | Routed on this tree's logic: inr_csr, inr_egress_window (4 beats), inr_track, inr_fault, inr_ingress_align and inr_slot. Routed on earlier trees: inr_ctx, inr_alu (4 lanes), inr_egress_ctx, inr_egress_done_queue, inr_ingress_parse, inr_egress_pending, inr_retx, inr_ingress_release and inr_egress_pack. inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On this tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. `make pnr UNIT=inr_ctx` at the default 40% utilization stopped in global routing with congestion (GRT-0116) around its 32 macros, and routed at 25% utilization with the bank's halo and layers. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | Under the port budgets of this tree, inr_csr, inr_egress_ctx, inr_fault, inr_egress_done_queue, inr_ingress_align and inr_alu are laid out (layout table). inr_ctx, inr_slot, inr_ingress_release, inr_egress_window and inr_bank (64 slots) are not, because they miss setup before placement by 541.8, 451.0, 345.5, 456.6 and 197.8 ps on combinational paths from data inputs to ready or read outputs, which the budgets give no time (`make synth UNIT=...`, unit synthesis table), so their boundaries are not signed off. Closing them needs a register on each of those outputs or budgets per boundary taken from the full design's timing. inr_track, inr_retx, inr_ingress_parse, inr_egress_pack and inr_egress_pending pass before placement, inr_track and inr_egress_pack by only 9.4 and 50.7 ps, and are not yet laid out under these budgets. Every unit that is not laid out under them keeps its last layout under the earlier budgets (second layout table), which does not sign off its boundaries. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On this tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align, inr_ingress_release, inr_egress_done_queue and inr_bank was still negative after padding, which the layout pads again at clock tree synthesis |
+| Clock skew between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted, and no layout of the assembled design measures it |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
