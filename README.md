@@ -164,13 +164,13 @@ table.
 |---|---|---|
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
-| Tests | `make test` | 284 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
-| Coverage | `make coverage-report` | 99.1% of line points (750 of 757) and 99.8% of branch points (960 of 962), all 202 cover-point bins hit |
+| Tests | `make test` | 285 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
+| Coverage | `make coverage-report` | 99.1% of line points (758 of 765) and 99.8% of branch points (968 of 970), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
 | Layout | `make pnr UNIT=...` | Under the port budgets of this tree, inr_csr, inr_egress_ctx, inr_fault, inr_egress_done_queue, inr_ingress_align and inr_alu are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_ctx, inr_slot, inr_ingress_release, inr_egress_window and inr_bank at 64 slots miss setup before placement on combinational paths from data inputs to outputs, and inr_track, inr_retx, inr_ingress_parse, inr_egress_pack, inr_egress_pending and inr_xbar are not laid out under these budgets yet (see known issues) |
-| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` of this tree's logic (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
+| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, whose logic differs from this tree's only in inr_fault's ingress buffers and inr_csr's CONFIG slot count, and not made again on this tree (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
 
@@ -193,10 +193,10 @@ outcome into the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight otherwise idle cores,
-it took 834 s: `make lint` 29 s, `make elab` 77 s (in parallel), `make
-test` 352 s (284 bench tests and 128 model tests passed, none failed), `make
-coverage-report` 5 s, `make formal` 277 s (34 tasks passed) and `make
-mutants` 158 s (33 of 34 killed, m05 proved equivalent). A run limited to two cores
+it took 657 s: `make lint` 23 s, `make elab` 67 s (in parallel), `make
+test` 297 s (285 bench tests and 128 model tests passed, none failed), `make
+coverage-report` 5 s, `make formal` 206 s (34 tasks passed) and `make
+mutants` 113 s (33 of 34 killed, m05 proved equivalent). A run limited to two cores
 (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier release with
 55 fewer bench tests and 53 fewer model tests, took 3,587 s (59.8 minutes).
 
@@ -214,10 +214,10 @@ following table.
 | inr_slot | 44 of 44 (100.0%) | 86 of 86 (100.0%) |
 | inr_track | 143 of 143 (100.0%) | 161 of 162 (99.4%) |
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
-| inr_fault | 21 of 21 (100.0%) | 26 of 26 (100.0%) |
+| inr_fault | 29 of 29 (100.0%) | 34 of 34 (100.0%) |
 | inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
 | shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
-| whole design | 750 of 757 (99.1%) | 960 of 962 (99.8%) |
+| whole design | 758 of 765 (99.1%) | 968 of 970 (99.8%) |
 
 `make synth` synthesized the full design at 512 slots with the flow's area
 script, alone on eight threads of an 8-core machine that ran only small test
