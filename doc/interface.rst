@@ -296,7 +296,7 @@ upward rank      Sender rank written into upward packets
 root             This node is the root of the tree
 type             Element type of the group
 operator         Sum, min or max
-quota            Slots reserved for the group, 0 to 512
+quota            Slots reserved for the group, 0 to CONFIG 15:0 (slots)
 ===============  ==========================================================
 
 A created group starts with its window base at the sequence written in
@@ -491,28 +491,29 @@ queue and the payload is still released. The send then reads the slot back
 when a context frees. A replay or resend that finds no free context waits in
 the same queue while fewer than 64 replays and resends wait there, and is
 otherwise dropped and counted, and its sender retries. The queue has room for
-512 sends that end a phase (one per slot) and the 64 replays and resends,
-because the slot of a replay or resend has already finished its phase. Sends
-leave the queue in the order in which they entered it.
+512 sends that end a phase (one per slot of the full size, in every build) and
+the 64 replays and resends, because the slot of a replay or resend has already
+finished its phase. Sends leave the queue in the order in which they entered
+it.
 
 Timers
 ------
 
 The TIMEOUT, RETRIES and RETENTION registers set the retransmission timeout,
-the retry budget and the retention time, in cycles. Deadlines are checked by
-a wheel that visits every slot once per 512 cycles and every group once per
-1,024 cycles. Each deadline is armed one visit period plus the event latency
-early, so its event reaches the event pipeline at most one visit period before
-the nominal deadline, and no later than it while the timer's event output is
-free. Every cycle in which that output is held by the event pipeline or
-carries an event of the other wheel can delay the event by up to three more
-cycles, because the wheel steps back to the entry that could not leave.
-These cycles are counted from one visit period plus the event latency before
-the nominal deadline until the event. A value of 2^31 cycles or
-more is treated as 2^31 - 1. A retry deadline that fires is re-armed at the
-previous deadline plus the timeout in force when it fires, unless an arm or
-disarm of the same slot replaces it in that cycle. Group deadlines never
-re-arm.
+the retry budget and the retention time, in cycles. Deadlines are checked by a
+wheel that visits every slot once per 512 cycles and every group once per
+1,024 cycles, whatever the build's slot count. Each deadline is armed one
+visit period plus the event latency early, so its event reaches the event
+pipeline at most one visit period before the nominal deadline, and no later
+than it while the timer's event output is free. Every cycle in which that
+output is held by the event pipeline or carries an event of the other wheel
+can delay the event by up to three more cycles, because the wheel steps back
+to the entry that could not leave. These cycles are counted from one visit
+period plus the event latency before the nominal deadline until the event. A
+value of 2^31 cycles or more is treated as 2^31 - 1. A retry deadline that
+fires is re-armed at the previous deadline plus the timeout in force when it
+fires, unless an arm or disarm of the same slot replaces it in that cycle.
+Group deadlines never re-arm.
 
 RETENTION must be at least four times TIMEOUT. A shorter retention can
 release a result before a child that lost it has exhausted its retries, and
