@@ -106,6 +106,14 @@ The release uses read data only in the cycle after the read, and an entry
 that makes several internal beats is read once for each. The assertions
 a_read_row_not_written and a_read_data_fresh check the two rules.
 
+The release keeps a copy of the queue level and of the last and truncation
+flags of every entry, built from the same write plans and counted with the
+queue's own timing. Its read, pop and descriptor-free outputs are decided from
+this copy and so start from flops. Of the queue head, which reaches the release
+late in the cycle, only the missing-quarter flags are used, and they go to a
+register. The assertion a_head_in_step compares the copy with the queue head in
+every cycle.
+
 Crossbar
 ========
 

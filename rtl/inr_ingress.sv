@@ -178,7 +178,8 @@ module inr_ingress
   // ============================================================================
 
   inr_ingress_release #(
-      .DESC_DEPTH(DESC_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .DESC_DEPTH (DESC_DEPTH)
   ) u_release (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -187,6 +188,8 @@ module inr_ingress
       .o_desc_free  (desc_free),
       .i_dec_valid  (i_dec_valid),
       .i_dec        (i_dec),
+      .i_write_valid(beat_valid),
+      .i_write_plan (plan),
       .i_head_valid (head_valid),
       .i_head_meta  (head_meta),
       .o_read       (queue_read),

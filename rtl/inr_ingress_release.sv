@@ -6,7 +6,8 @@ module inr_ingress_release
   import inr_pkg::*;
   import inr_ingress_pkg::*;
 #(
-    parameter int DESC_DEPTH = 8
+    parameter int QUEUE_DEPTH = 32,
+    parameter int DESC_DEPTH  = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,6 +18,13 @@ module inr_ingress_release
     output logic          o_desc_free,
     input  logic          i_dec_valid,
     input  decision_t     i_dec,
+
+    // Payload queue writes
+    input logic        i_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the entry and end flags of a plan are needed here
+    input write_plan_t i_write_plan,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Payload queue head
     input  logic                          i_head_valid,
@@ -39,6 +47,8 @@ module inr_ingress_release
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int INDEX_W = $clog2(QUEUE_DEPTH);
+  localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
   // ============================================================================
   // Header and decision queues
@@ -87,6 +97,63 @@ module inr_ingress_release
   assign o_desc_free = load;
 
   // ============================================================================
+  // Payload queue copy
+  // ============================================================================
+
+  // The level and the last and truncation flags of the payload queue are kept
+  // here as well, built from its write plans with its own push timing. The
+  // read, pop and descriptor decisions then start from flops, because the
+  // queue head reaches this unit with no time left in the cycle.
+  logic                   write_lo;
+  logic                   write_hi;
+  logic [    INDEX_W-1:0] write_ptr_r;
+  logic [    INDEX_W-1:0] hi_index;
+  logic [            1:0] push_r;
+  logic [    INDEX_W-1:0] read_ptr_r;
+  logic [    LEVEL_W-1:0] level_r;
+  logic [QUEUE_DEPTH-1:0] entry_last_r;
+  logic [QUEUE_DEPTH-1:0] entry_trunc_r;
+  logic                   head_valid;
+  logic                   head_last;
+  logic                   head_trunc;
+
+  assign write_lo = i_write_valid && i_write_plan.wr_lo;
+  assign write_hi = i_write_valid && i_write_plan.wr_hi;
+  assign hi_index = write_ptr_r + INDEX_W'(write_lo);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ptr_r <= '0;
+      push_r      <= '0;
+      read_ptr_r  <= '0;
+      level_r     <= '0;
+    end else begin
+      write_ptr_r <= hi_index + INDEX_W'(write_hi);
+      push_r      <= 2'(write_lo) + 2'(write_hi);
+      if (o_pop) read_ptr_r <= read_ptr_r + 1'b1;
+      level_r <= level_r + LEVEL_W'(push_r) - LEVEL_W'(o_pop);
+    end
+  end
+
+  // Flags are written a cycle ahead of the queue's own. Entry credits keep
+  // every write off the entries still counted, so only the level needs the
+  // queue's timing.
+  always_ff @(posedge i_clk) begin
+    if (write_lo) begin
+      entry_last_r[write_ptr_r]  <= i_write_plan.lo_last;
+      entry_trunc_r[write_ptr_r] <= i_write_plan.lo_last && i_write_plan.trunc;
+    end
+    if (write_hi) begin
+      entry_last_r[hi_index]  <= 1'b1;
+      entry_trunc_r[hi_index] <= i_write_plan.trunc;
+    end
+  end
+
+  assign head_valid = level_r != '0;
+  assign head_last  = entry_last_r[read_ptr_r];
+  assign head_trunc = entry_trunc_r[read_ptr_r];
+
+  // ============================================================================
   // Current packet
   // ============================================================================
 
@@ -118,7 +185,7 @@ module inr_ingress_release
   assign release_beats = cur_desc_r.payload && cur_dec_r.action != DEC_DROP;
   assign final_beat = beat_r == cur_desc_r.last_beat;
   assign room = 32'(out_count) + 32'(r1_valid_r) + 32'(r2_valid_r) < OUT_DEPTH;
-  assign trunc_now = trunc_r || (i_head_meta.last && i_head_meta.trunc);
+  assign trunc_now = trunc_r || (head_last && head_trunc);
 
   always_comb begin
     unique case (elem_bytes_log2(
@@ -152,9 +219,9 @@ module inr_ingress_release
         done = 1'b1;
       end else if (!release_beats) begin
         // Dropped payload leaves at one entry per cycle
-        if (i_head_valid) begin
+        if (head_valid) begin
           o_pop = 1'b1;
-          done  = i_head_meta.last;
+          done  = head_last;
         end
       end else if (pad_r) begin
         if (room && (!final_beat || trunc_space)) begin
@@ -163,7 +230,7 @@ module inr_ingress_release
           done       = final_beat;
           trunc_push = final_beat;
         end
-      end else if (i_head_valid && room && (!final_beat || !trunc_now || trunc_space)) begin
+      end else if (head_valid && room && (!final_beat || !trunc_now || trunc_space)) begin
         issue      = 1'b1;
         o_read     = 1'b1;
         entry_done = chunk_r == chunk_last || final_beat;
@@ -195,7 +262,7 @@ module inr_ingress_release
       end else if (issue) begin
         beat_r  <= beat_r + 1'b1;
         chunk_r <= entry_done ? '0 : chunk_r + 1'b1;
-        if (o_pop && i_head_meta.last) begin
+        if (o_pop && head_last) begin
           pad_r   <= 1'b1;
           trunc_r <= 1'b1;
         end
@@ -358,6 +425,11 @@ module inr_ingress_release
   // ============================================================================
 
 `ifndef SYNTHESIS
+  a_head_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_valid == head_valid &&
+      (!head_valid || {i_head_meta.last, i_head_meta.trunc} == {head_last, head_trunc}));
+
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_push |-> desc_ready);
 
