@@ -643,6 +643,17 @@ idle cycle. The holding register and the truncation sources are granted
 round robin, and the granted event is looked up in an owner table that maps
 a slot to its group and sequence before it enters arbitration.
 
+The grant is made one cycle ahead from the requests that will still stand,
+and it is registered, so no input of inr_slot reaches ``o_trunc_ready``. A
+truncation is therefore taken one cycle after it is first offered at the
+earliest, and an ingress whose event has just been taken is granted again two
+cycles later at the earliest. A grant is made only when the lookup register
+or the output register will be empty, because a granted truncation is taken
+whatever inr_ctx does in that cycle. While inr_ctx takes an event every
+cycle, truncations are looked up in at most two cycles of three. The poison
+head also takes a cycle that no source was granted, provided that no
+truncation is offered.
+
 Table reads
 -----------
 

@@ -154,6 +154,7 @@ module inr_slot_owner
   gen_t                  drain_gen;
   logic                  drain;
   logic                  poison_head_valid_r;
+  logic                  poison_head_valid_nxt;
   logic                  poison_pop;
   slot_evt_t             poison_head_r;
 
@@ -184,13 +185,11 @@ module inr_slot_owner
   end
 
   // Poison head
+  assign poison_head_valid_nxt = drain || (poison_head_valid_r && !poison_pop);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      poison_head_valid_r <= 1'b0;
-    end else begin
-      if (drain) poison_head_valid_r <= 1'b1;
-      else if (poison_pop) poison_head_valid_r <= 1'b0;
-    end
+    if (!i_rst_n) poison_head_valid_r <= 1'b0;
+    else poison_head_valid_r <= poison_head_valid_nxt;
     if (drain) begin
       poison_head_r <= '{kind: SLOT_EVT_POISON, slot: {word_r, bit_index}, gen: drain_gen};
     end
@@ -200,28 +199,66 @@ module inr_slot_owner
   // Source arbitration
   // ============================================================================
 
-  logic      [SOURCES-1:0] request;
+  logic      [SOURCES-1:0] grant_r;
+  logic      [SOURCES-1:0] grant_nxt;
+  logic      [SOURCES-1:0] request_nxt;
+  logic      [SOURCES-1:0] take;
   slot_evt_t [SOURCES-1:0] source_evt;
-  logic      [SOURCES-1:0] grant;
   logic      [SOURCES-1:0] after_r;
   logic      [SOURCES-1:0] masked;
   logic      [SOURCES-1:0] candidates;
   logic      [SOURCES-1:0] first;
   logic      [SOURCES-1:0] after_nxt;
   logic      [SOURCES-1:0] lower;
+  logic      [  PORTS-1:0] trunc_taken;
+  logic                    poison_spare;
   slot_evt_t               picked;
   logic                    issue;
-  logic                    lookup_valid_r;
-  slot_evt_t               lookup_evt_r;
   logic                    move;
+  logic                    room;
+  logic                    room_nxt;
+  logic                    lookup_valid_r;
+  logic                    lookup_valid_nxt;
+  logic                    evt_valid_nxt;
+  slot_evt_t               lookup_evt_r;
 
   // Truncations and poison head
-  assign request    = {poison_head_valid_r, i_trunc_valid} & {SOURCES{i_enable}};
-  assign source_evt = {poison_head_r, i_trunc};
+  assign source_evt       = {poison_head_r, i_trunc};
+
+  // Lookup and output stages
+  assign move             = lookup_valid_r && (!o_evt_valid || i_evt_ready);
+  assign room             = !lookup_valid_r || move;
+  assign lookup_valid_nxt = issue || (lookup_valid_r && !move);
+  assign evt_valid_nxt    = move || (o_evt_valid && !i_evt_ready);
+
+  // The grant is registered, so no input reaches o_trunc_ready. It is made
+  // only when one of the two stages will be empty, because a truncation on a
+  // granted port is taken whatever inr_ctx does in that cycle.
+  assign o_trunc_ready    = grant_r[PORTS-1:0];
+  assign trunc_taken      = grant_r[PORTS-1:0] & i_trunc_valid;
+
+  // The poison head also takes a free cycle in which no truncation waits
+  assign poison_spare     = i_enable && grant_r == '0 && i_trunc_valid == '0 && room;
+  assign poison_pop       = poison_head_valid_r && (grant_r[PORTS] || poison_spare);
+
+  assign take             = {poison_pop, trunc_taken};
+  assign issue            = |take;
+
+  always_comb begin
+    picked = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (take[source]) picked = picked | source_evt[source];
+    end
+  end
+
+  // Sources still offering in the next cycle. A port that is taken now is
+  // left out, because its next event is not known yet.
+  assign request_nxt = {poison_head_valid_nxt, i_trunc_valid & ~trunc_taken} & {SOURCES{i_enable}};
+  assign room_nxt    = !lookup_valid_nxt || !evt_valid_nxt;
 
   // Source round robin
-  assign masked     = request & after_r;
-  assign candidates = (|masked) ? masked : request;
+  assign masked      = request_nxt & after_r;
+  assign candidates  = (|masked) ? masked : request_nxt;
 
   always_comb begin
     for (int source = 0; source < SOURCES; source++) begin
@@ -229,28 +266,20 @@ module inr_slot_owner
       first[source]     = candidates[source] && !(|(candidates & lower));
       after_nxt[source] = |(first & lower);
     end
-    picked = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (first[source]) picked = picked | source_evt[source];
-    end
   end
 
-  // Lookup handshake
-  assign move          = lookup_valid_r && (!o_evt_valid || i_evt_ready);
-  assign issue         = (|request) && (!lookup_valid_r || move);
-  assign grant         = issue ? first : '0;
-  assign o_trunc_ready = grant[PORTS-1:0];
-  assign poison_pop    = grant[PORTS];
+  assign grant_nxt = room_nxt ? first : '0;
 
-  // Lookup register
+  // Grant and lookup registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      grant_r        <= '0;
       after_r        <= '1;
       lookup_valid_r <= 1'b0;
     end else begin
-      if (issue) after_r <= after_nxt;
-      if (issue) lookup_valid_r <= 1'b1;
-      else if (move) lookup_valid_r <= 1'b0;
+      grant_r        <= grant_nxt;
+      lookup_valid_r <= lookup_valid_nxt;
+      if (|grant_nxt) after_r <= after_nxt;
     end
     if (issue) lookup_evt_r <= picked;
   end
@@ -313,12 +342,8 @@ module inr_slot_owner
   // ============================================================================
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_evt_valid <= 1'b0;
-    end else begin
-      if (move) o_evt_valid <= 1'b1;
-      else if (i_evt_ready) o_evt_valid <= 1'b0;
-    end
+    if (!i_rst_n) o_evt_valid <= 1'b0;
+    else o_evt_valid <= evt_valid_nxt;
     if (move) o_evt <= '{evt: lookup_evt_r, group: owner.group, seq: owner.seq};
   end
 
@@ -373,10 +398,21 @@ module inr_slot_owner
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pending_r) > BANKS);
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r));
+
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
+
+  a_grant_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_r != '0 |-> !lookup_valid_r || !o_evt_valid);
 
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~request) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (grant_r & ~{poison_head_valid_r, i_trunc_valid}) == '0);
+
+  a_issue_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> room);
 
   c_owner_bypass :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) move && !owner_held && owner_bypass_r);
