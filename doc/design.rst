@@ -465,8 +465,18 @@ P5     inr_track   Decision with bypass of the previous event (one-cycle loop)
 P6     inr_track   Write-back of both tables, outputs
 =====  ==========  ==============================================================
 
+Every source of P0 except the release and check queues reaches the arbitration
+through a one-entry skid buffer (``inr_skid``). The ready to each source is a
+flop that is high while its buffer is empty and the sweep is done. No output
+of inr_ctx then depends on an input of the same cycle, which the port budgets
+of a unit layout do not allow. An empty buffer passes its input straight to
+the arbitration and adds no cycle. An event that is not granted in the cycle
+of its handshake waits in the buffer, and the source's next event is taken
+after the buffer has emptied. The priority order and the header round robin
+apply to the buffer outputs.
+
 A header's decision reaches its ingress six cycles after the header's
-handshake. Allocation and the quota decision are made at P5, where the state
+grant. Allocation and the quota decision are made at P5, where the state
 is final. Timer events are granted only when the control queue has room for
 everything that the events in flight may emit. A retry event needs one entry
 beyond the abort reserve and an abort event needs two. A timer event goes

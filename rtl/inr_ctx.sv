@@ -37,6 +37,7 @@ module inr_ctx
   localparam int ROOM_W = CTRL_COUNT_W + 2;
   localparam int BYTES = RANKS / 8;
   localparam int BYTE_COUNT_W = 4;
+  localparam int EMIT_COUNTS = 2 ** EMIT_W;
 
   typedef logic signed [ROOM_W-1:0] room_t;
 
@@ -110,6 +111,111 @@ module inr_ctx
   );
 
   // ============================================================================
+  // Source buffers
+  // ============================================================================
+
+  // Every source is taken through a skid buffer, so each ready is a flop and
+  // no input reaches an output in the same cycle. The readies stay low during
+  // the sweep, as the grants do.
+  logic                   enable;
+  logic       [PORTS-1:0] hdr_valid;
+  logic       [PORTS-1:0] hdr_free;
+  logic       [PORTS-1:0] hdr_take;
+  hdr_t       [PORTS-1:0] hdr_head;
+  logic                   done_valid;
+  logic                   done_free;
+  send_done_t             done_head;
+  logic                   owned_valid;
+  logic                   owned_free;
+  owned_evt_t             owned_head;
+  logic                   timer_valid;
+  logic                   timer_free;
+  timer_evt_t             timer_head;
+  logic                   cmd_valid;
+  logic                   cmd_free;
+  cmd_t                   cmd_head;
+  logic                   take_done;
+  logic                   take_owned;
+  logic                   take_timer;
+  logic                   take_cmd;
+
+  assign enable = !sweep_r;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_hdr_skid
+    inr_skid #(
+        .T(hdr_t)
+    ) u_hdr_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_hdr_valid[port] && enable),
+        .o_ready(hdr_free[port]),
+        .i_data (i_hdr[port]),
+        .o_valid(hdr_valid[port]),
+        .i_ready(hdr_take[port]),
+        .o_data (hdr_head[port])
+    );
+  end
+
+  inr_skid #(
+      .T(send_done_t)
+  ) u_done_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_done_valid && enable),
+      .o_ready(done_free),
+      .i_data (i_done),
+      .o_valid(done_valid),
+      .i_ready(take_done),
+      .o_data (done_head)
+  );
+
+  inr_skid #(
+      .T(owned_evt_t)
+  ) u_owned_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_owned_evt_valid && enable),
+      .o_ready(owned_free),
+      .i_data (i_owned_evt),
+      .o_valid(owned_valid),
+      .i_ready(take_owned),
+      .o_data (owned_head)
+  );
+
+  inr_skid #(
+      .T(timer_evt_t)
+  ) u_timer_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_timer_valid && enable),
+      .o_ready(timer_free),
+      .i_data (i_timer),
+      .o_valid(timer_valid),
+      .i_ready(take_timer),
+      .o_data (timer_head)
+  );
+
+  inr_skid #(
+      .T(cmd_t)
+  ) u_cmd_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cmd_valid && enable),
+      .o_ready(cmd_free),
+      .i_data (i_cmd),
+      .o_valid(cmd_valid),
+      .i_ready(take_cmd),
+      .o_data (cmd_head)
+  );
+
+  // Readies
+  assign o_hdr_ready       = enable ? hdr_free : '0;
+  assign o_done_ready      = enable && done_free;
+  assign o_owned_evt_ready = enable && owned_free;
+  assign o_timer_ready     = enable && timer_free;
+  assign o_cmd_ready       = enable && cmd_free;
+
+  // ============================================================================
   // Control queue room for timer events
   // ============================================================================
 
@@ -120,13 +226,27 @@ module inr_ctx
   emit_t [EVENT_FLIGHT-1:0] emit_r;
   emit_t                    grant_emit;
   room_t                    in_flight_r;
-  room_t                    room_nxt;
+  room_t [ EMIT_COUNTS-1:0] in_flight_nxt;
+  room_t                    room_base;
+  room_t                    room_left;
+  logic  [ EMIT_COUNTS-1:0] retry_room_nxt;
+  logic  [ EMIT_COUNTS-1:0] abort_room_nxt;
   logic                     retry_room_r;
   logic                     abort_room_r;
   logic                     timer_room;
 
-  assign room_nxt = room_t'(i_ctrl_free) - room_t'(i_wb.ctrl_used) - in_flight_r
-      - room_t'(grant_emit);
+  assign room_base = room_t'(i_ctrl_free) - room_t'(i_wb.ctrl_used) - in_flight_r;
+
+  // The grant's emit count arrives late in the cycle, so the room and the
+  // flight count are formed for every count and the grant selects one
+  always_comb begin
+    for (int emit = 0; emit < EMIT_COUNTS; emit++) begin
+      room_left            = room_base - room_t'(emit);
+      retry_room_nxt[emit] = room_left >= room_t'(1 + CTRL_ABORT_RESERVE);
+      abort_room_nxt[emit] = room_left >= room_t'(2);
+      in_flight_nxt[emit]  = in_flight_r + room_t'(emit) - room_t'(emit_r[EVENT_FLIGHT-1]);
+    end
+  end
 
   // Retry requests leave the abort reserve free and aborts may use it. Both
   // compares are registered, so a timer grant waits on one select.
@@ -135,14 +255,14 @@ module inr_ctx
       retry_room_r <= 1'b0;
       abort_room_r <= 1'b0;
     end else begin
-      retry_room_r <= room_nxt >= room_t'(1 + CTRL_ABORT_RESERVE);
-      abort_room_r <= room_nxt >= room_t'(2);
+      retry_room_r <= retry_room_nxt[grant_emit];
+      abort_room_r <= abort_room_nxt[grant_emit];
     end
   end
 
   // Room by timer kind
   always_comb begin
-    unique case (i_timer.kind)
+    unique case (timer_head.kind)
       TIMER_RETRY: timer_room = retry_room_r;
       TIMER_ABORT: timer_room = abort_room_r;
       default:     timer_room = 1'b1;
@@ -153,14 +273,9 @@ module inr_ctx
   // Arbitration
   // ============================================================================
 
-  logic                 enable;
   logic                 inject;
   logic                 take_release;
   logic                 take_check;
-  logic                 take_done;
-  logic                 take_owned;
-  logic                 take_timer;
-  logic                 take_cmd;
   logic                 take_hdr;
   logic     [PORTS-1:0] hdr_after_r;
   logic     [PORTS-1:0] hdr_masked;
@@ -173,12 +288,9 @@ module inr_ctx
   logic                 grant;
   evt_t                 grant_evt;
 
-  // Grants wait for the sweep
-  assign enable         = !sweep_r;
-
   // Header round robin
-  assign hdr_masked     = i_hdr_valid & hdr_after_r;
-  assign hdr_candidates = (|hdr_masked) ? hdr_masked : i_hdr_valid;
+  assign hdr_masked     = hdr_valid & hdr_after_r;
+  assign hdr_candidates = (|hdr_masked) ? hdr_masked : hdr_valid;
 
   always_comb begin
     hdr_pick = '0;
@@ -189,7 +301,7 @@ module inr_ctx
       hdr_after_nxt[port] = |(hdr_first & hdr_lower);
       if (hdr_first[port]) begin
         hdr_pick = ingress_t'(port);
-        hdr      = i_hdr[port];
+        hdr      = hdr_head[port];
       end
     end
   end
@@ -202,27 +314,20 @@ module inr_ctx
   always_comb begin
     take_release = enable && release_valid;
     take_check = enable && !release_valid && check_valid;
-    take_done = enable && !inject && i_done_valid;
-    take_owned = enable && !inject && !i_done_valid && i_owned_evt_valid;
-    take_timer   = enable && !inject && !i_done_valid && !i_owned_evt_valid
-        && i_timer_valid && timer_room;
-    take_cmd     = enable && !inject && !i_done_valid && !i_owned_evt_valid
-        && !take_timer && i_cmd_valid;
-    take_hdr     = enable && !inject && !i_done_valid && !i_owned_evt_valid
-        && !take_timer && !i_cmd_valid && (|i_hdr_valid);
+    take_done = enable && !inject && done_valid;
+    take_owned = enable && !inject && !done_valid && owned_valid;
+    take_timer = enable && !inject && !done_valid && !owned_valid && timer_valid && timer_room;
+    take_cmd = enable && !inject && !done_valid && !owned_valid && !take_timer && cmd_valid;
+    take_hdr     = enable && !inject && !done_valid && !owned_valid
+        && !take_timer && !cmd_valid && (|hdr_valid);
   end
 
-  // Grant and ready
+  // Grant and pops
   assign grant = take_release | take_check | take_done | take_owned | take_timer | take_cmd
       | take_hdr;
   assign release_pop = take_release;
   assign check_pop = take_check;
-  assign o_done_ready = take_done;
-  assign o_owned_evt_ready = take_owned;
-  assign o_timer_ready = take_timer;
-  assign o_cmd_ready = take_cmd;
-
-  assign o_hdr_ready = take_hdr ? hdr_first : '0;
+  assign hdr_take = take_hdr ? hdr_first : '0;
 
   // Round robin pointer
   always_ff @(posedge i_clk) begin
@@ -246,47 +351,47 @@ module inr_ctx
       grant_evt.group = check_group;
     end else if (take_done) begin
       grant_evt.kind      = EVT_DONE;
-      grant_evt.group     = i_done.group;
-      grant_evt.seq       = i_done.seq;
-      grant_evt.slot      = i_done.slot;
-      grant_evt.gen       = i_done.gen;
-      grant_evt.send_kind = i_done.kind;
-      grant_evt.sent      = i_done.sent;
-      grant_evt.poisoned  = i_done.poisoned;
-      grant_evt.flags     = i_done.flags;
-      grant_emit          = i_done.poisoned ? emit_t'(2) : emit_t'(0);
+      grant_evt.group     = done_head.group;
+      grant_evt.seq       = done_head.seq;
+      grant_evt.slot      = done_head.slot;
+      grant_evt.gen       = done_head.gen;
+      grant_evt.send_kind = done_head.kind;
+      grant_evt.sent      = done_head.sent;
+      grant_evt.poisoned  = done_head.poisoned;
+      grant_evt.flags     = done_head.flags;
+      grant_emit          = done_head.poisoned ? emit_t'(2) : emit_t'(0);
     end else if (take_owned) begin
       grant_evt.kind     = EVT_SLOT;
-      grant_evt.group    = i_owned_evt.group;
-      grant_evt.seq      = i_owned_evt.seq;
-      grant_evt.slot     = i_owned_evt.evt.slot;
-      grant_evt.gen      = i_owned_evt.evt.gen;
-      grant_evt.slot_evt = i_owned_evt.evt.kind;
+      grant_evt.group    = owned_head.group;
+      grant_evt.seq      = owned_head.seq;
+      grant_evt.slot     = owned_head.evt.slot;
+      grant_evt.gen      = owned_head.evt.gen;
+      grant_evt.slot_evt = owned_head.evt.kind;
       grant_emit         = emit_t'(2);
     end else if (take_timer) begin
       grant_evt.kind  = EVT_TIMER;
-      grant_evt.group = i_timer.group;
-      grant_evt.seq   = i_timer.seq;
-      grant_evt.slot  = i_timer.slot;
-      grant_evt.gen   = i_timer.gen;
-      grant_evt.timer = i_timer.kind;
-      unique case (i_timer.kind)
+      grant_evt.group = timer_head.group;
+      grant_evt.seq   = timer_head.seq;
+      grant_evt.slot  = timer_head.slot;
+      grant_evt.gen   = timer_head.gen;
+      grant_evt.timer = timer_head.kind;
+      unique case (timer_head.kind)
         TIMER_RETRY: grant_emit = emit_t'(1);
         TIMER_ABORT: grant_emit = emit_t'(2);
         default:     grant_emit = '0;
       endcase
     end else if (take_cmd) begin
       grant_evt.kind        = EVT_CMD;
-      grant_evt.group       = i_cmd.group;
-      grant_evt.seq         = i_cmd.base;
-      grant_evt.cmd         = i_cmd.kind;
-      grant_evt.children    = i_cmd.children;
-      grant_evt.parent_port = i_cmd.parent_port;
-      grant_evt.up_rank     = i_cmd.up_rank;
-      grant_evt.root        = i_cmd.root;
-      grant_evt.dtype       = i_cmd.dtype;
-      grant_evt.op          = i_cmd.op;
-      grant_evt.quota       = quota_t'(i_cmd.quota);
+      grant_evt.group       = cmd_head.group;
+      grant_evt.seq         = cmd_head.base;
+      grant_evt.cmd         = cmd_head.kind;
+      grant_evt.children    = cmd_head.children;
+      grant_evt.parent_port = cmd_head.parent_port;
+      grant_evt.up_rank     = cmd_head.up_rank;
+      grant_evt.root        = cmd_head.root;
+      grant_evt.dtype       = cmd_head.dtype;
+      grant_evt.op          = cmd_head.op;
+      grant_evt.quota       = quota_t'(cmd_head.quota);
     end else if (take_hdr) begin
       grant_evt.kind        = EVT_HDR;
       grant_evt.port        = hdr_pick;
@@ -311,7 +416,7 @@ module inr_ctx
       in_flight_r <= '0;
     end else begin
       emit_r      <= {emit_r[EVENT_FLIGHT-2:0], grant_emit};
-      in_flight_r <= in_flight_r + room_t'(grant_emit) - room_t'(emit_r[EVENT_FLIGHT-1]);
+      in_flight_r <= in_flight_nxt[grant_emit];
     end
   end
 
@@ -429,11 +534,11 @@ module inr_ctx
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {take_release, take_check, take_done, take_owned, take_timer, take_cmd, o_hdr_ready}
+      {take_release, take_check, take_done, take_owned, take_timer, take_cmd, hdr_take}
   ));
 
-  a_hdr_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hdr_ready & ~i_hdr_valid) == '0);
+  a_hdr_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hdr_take & ~hdr_valid) == '0);
 
   a_release_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -446,6 +551,11 @@ module inr_ctx
   a_no_grant_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !grant && !i_wb_valid);
 
+  a_no_ready_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_r |-> o_hdr_ready == '0 && !o_done_ready && !o_owned_evt_ready && !o_timer_ready
+      && !o_cmd_ready);
+
   // Flight window sum
   function automatic room_t emit_sum(input emit_t [EVENT_FLIGHT-1:0] emits);
     room_t sum = '0;
@@ -456,7 +566,7 @@ module inr_ctx
   a_in_flight_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r == emit_sum(emit_r));
 
-  // Sources hold until granted
+  // Sources hold until taken
   a_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid && !o_done_ready |=> i_done_valid && $stable(

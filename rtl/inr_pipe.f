@@ -4,6 +4,7 @@ inr_track_pkg.sv
 -f inr_macros.f
 inr_ram_1r1w.sv
 inr_fifo.sv
+inr_skid.sv
 inr_ctx.sv
 inr_slot_free.sv
 inr_slot_owner.sv

@@ -57,12 +57,17 @@ module inr_pipe_tb
     output pipe_count_t       o_count,
 
     // Internal handshakes, observed by the testbench
-    output logic       o_owned_evt_valid,
-    output logic       o_owned_evt_ready,
-    output owned_evt_t o_owned_evt,
-    output logic       o_release_grant,
-    output logic       o_check_grant,
-    output group_t     o_check_group
+    output logic                   o_owned_evt_valid,
+    output logic                   o_owned_evt_ready,
+    output owned_evt_t             o_owned_evt,
+    output logic                   o_release_grant,
+    output logic                   o_check_grant,
+    output group_t                 o_check_group,
+    output logic                   o_done_grant,
+    output logic                   o_owned_grant,
+    output logic                   o_timer_grant,
+    output logic                   o_cmd_grant,
+    output logic       [PORTS-1:0] o_hdr_grant
 );
 
   logic       pipe_ctx_valid;
@@ -152,9 +157,15 @@ module inr_pipe_tb
       .o_count        (o_count)
   );
 
-  // Release and check events are internal to the context unit
+  // Release and check events are internal to the context unit, and the other
+  // sources are granted from its buffers
   assign o_release_grant = u_ctx.release_pop;
   assign o_check_grant   = u_ctx.check_pop;
   assign o_check_group   = u_ctx.check_group;
+  assign o_done_grant    = u_ctx.take_done;
+  assign o_owned_grant   = u_ctx.take_owned;
+  assign o_timer_grant   = u_ctx.take_timer;
+  assign o_cmd_grant     = u_ctx.take_cmd;
+  assign o_hdr_grant     = u_ctx.hdr_take;
 
 endmodule

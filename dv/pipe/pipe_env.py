@@ -85,6 +85,12 @@ class PipeBench:
         self.done_due = []
         self.ctrl_level = 0
 
+        # Events that the context unit has taken into its buffers and not
+        # granted yet. They stay at the head of their queues until the grant.
+        self.hdr_handed = [0] * PORTS
+        self.handed = dict(done=0, timer=0, cmd=0)
+        self.owned_held = deque()
+
         # Expected outputs
         self.expect_dec = [deque() for _ in range(PORTS)]
         self.expect_send = deque()
@@ -204,13 +210,16 @@ class PipeBench:
         self.reset_cycle = 0
         self.put("i_rst_n", 1)
 
-        heads = tuple(id(queue[0]) if queue else None for queue in self.hdr_queue)
+        # Each input shows the first event that the context unit has not taken
+        shown = [queue[handed] if len(queue) > handed else None
+                 for queue, handed in zip(self.hdr_queue, self.hdr_handed)]
+        heads = tuple(None if event is None else id(event) for event in shown)
         if heads != self.driven.get("hdr_heads"):
             self.driven["hdr_heads"] = heads
             self.put("i_hdr_valid", sum(1 << port for port in range(PORTS)
-                                        if self.hdr_queue[port]))
-            self.put("i_hdr", f.pack_array(f.HDR, [queue[0] if queue else {}
-                                                   for queue in self.hdr_queue]))
+                                        if shown[port] is not None))
+            self.put("i_hdr", f.pack_array(f.HDR, [{} if event is None else event
+                                                   for event in shown]))
 
         heads = tuple(id(queue[0]) if queue else None for queue in self.trunc_queue)
         if heads != self.driven.get("trunc_heads"):
@@ -251,11 +260,13 @@ class PipeBench:
         for name, queue, layout in (("done", self.done_queue, f.SEND_DONE),
                                     ("timer", self.timer_queue, f.TIMER_EVT),
                                     ("cmd", self.cmd_queue, f.CMD)):
-            head = id(queue[0]) if queue else None
+            handed = self.handed[name]
+            event = queue[handed] if len(queue) > handed else None
+            head = None if event is None else id(event)
             if head != self.driven.get(name + "_head"):
                 self.driven[name + "_head"] = head
-                self.put(f"i_{name}_valid", int(bool(queue)))
-                self.put(f"i_{name}", layout.pack(**queue[0]) if queue else 0)
+                self.put(f"i_{name}_valid", int(event is not None))
+                self.put(f"i_{name}", 0 if event is None else layout.pack(**event))
 
         # The egress drains, then reports its room registered
         if self.drain == "fast" and self.ctrl_level:
@@ -318,21 +329,44 @@ class PipeBench:
         driven = self.driven
         release = int(dut.o_release_grant.value)
         check = int(dut.o_check_grant.value)
-        done_valid = driven.get("i_done_valid", 0)
-        done = done_valid and int(dut.o_done_ready.value)
-        owned_valid = int(dut.o_owned_evt_valid.value)
-        owned = owned_valid and int(dut.o_owned_evt_ready.value)
-        if owned_valid and self.owned_shown is None:
-            self.owned_shown = self.cycle
-        timer_valid = driven.get("i_timer_valid", 0)
-        timer = timer_valid and int(dut.o_timer_ready.value)
-        cmd_valid = driven.get("i_cmd_valid", 0)
-        cmd = cmd_valid and int(dut.o_cmd_ready.value)
-        hdr_valid = driven.get("i_hdr_valid", 0)
-        hdr_ready = value(dut.o_hdr_ready) if hdr_valid else 0
-        grants = release + check + done + owned + timer + cmd + bin(hdr_ready).count("1")
+        done = int(dut.o_done_grant.value)
+        owned = int(dut.o_owned_grant.value)
+        timer = int(dut.o_timer_grant.value)
+        cmd = int(dut.o_cmd_grant.value)
+        hdr_grant = value(dut.o_hdr_grant)
+        grants = release + check + done + owned + timer + cmd + bin(hdr_grant).count("1")
         if grants > 1:
             self.error("more than one grant")
+
+        # Every source reaches the arbiter through a one-entry buffer, whose
+        # ready is high after the sweep while it is empty. The arbiter sees the
+        # buffered event or, with the buffer empty, the input.
+        owned_input = int(dut.o_owned_evt_valid.value)
+        if owned_input and self.owned_shown is None:
+            self.owned_shown = self.cycle
+        held = dict(self.handed, owned=len(self.owned_held))
+        inputs = dict(done=driven.get("i_done_valid", 0), timer=driven.get("i_timer_valid", 0),
+                      cmd=driven.get("i_cmd_valid", 0), owned=owned_input)
+        readies = dict(done=int(dut.o_done_ready.value), timer=int(dut.o_timer_ready.value),
+                       cmd=int(dut.o_cmd_ready.value), owned=int(dut.o_owned_evt_ready.value))
+        hdr_input = driven.get("i_hdr_valid", 0)
+        hdr_ready = value(dut.o_hdr_ready)
+        for port in range(PORTS):
+            held[f"hdr{port}"] = self.hdr_handed[port]
+            inputs[f"hdr{port}"] = (hdr_input >> port) & 1
+            readies[f"hdr{port}"] = (hdr_ready >> port) & 1
+        offered = {}
+        taken = {}
+        for name in held:
+            if readies[name] != int(bool(init_done and not held[name])):
+                self.error(f"{name} ready {readies[name]} with {held[name]} events buffered")
+            offered[name] = int(bool(held[name] or inputs[name] and init_done))
+            taken[name] = int(bool(inputs[name] and readies[name]))
+        done_valid = offered["done"]
+        owned_valid = offered["owned"]
+        timer_valid = offered["timer"]
+        cmd_valid = offered["cmd"]
+        hdr_valid = sum(offered[f"hdr{port}"] << port for port in range(PORTS))
 
         # Fixed priority. Retry and abort timers may wait for room.
         timer_due = timer_valid and (timer or self.timer_queue[0]["kind"] in
@@ -361,20 +395,17 @@ class PipeBench:
             else:
                 expected = "none"
             granted = "done" if done else "slot event" if owned else "timer" if timer \
-                else "command" if cmd else "header" if hdr_ready else "none"
+                else "command" if cmd else "header" if hdr_grant else "none"
             if granted != expected:
                 self.error(f"granted {granted}, expected {expected}")
 
-        if check and self.model.checks:
-            gid = self.model.checks.popleft()
-            self.check_due.popleft()
-            if value(dut.o_check_group) != gid:
-                self.error(f"group check for {value(dut.o_check_group)}, expected {gid}")
-            self.apply(self.model.check(gid))
-        elif done:
-            event = self.done_queue.popleft()
-            self.apply(self.model.done(event))
-        elif owned:
+        # Events taken into the buffers. A slot event is checked against the
+        # owner table as it leaves the slot unit.
+        for name in self.handed:
+            self.handed[name] += taken[name]
+        for port in range(PORTS):
+            self.hdr_handed[port] += taken[f"hdr{port}"]
+        if taken["owned"]:
             event = f.OWNED_EVT.unpack(value(dut.o_owned_evt))
             if event["kind"] == m.SLOT_TRUNCATED:
                 owners = [self.truncation_owner(event)]
@@ -383,29 +414,48 @@ class PipeBench:
             owner = (event["group"], event["seq"])
             if owner not in owners:
                 self.error(f"owner lookup {event} against {' or '.join(map(str, owners))}")
-            elif owner != self.model.owner[event["slot"]]:
-                self.stale_owner_lookups += 1
-            self.apply(self.model.slot_event(event))
-        elif timer:
-            event = self.timer_queue.popleft()
-            self.apply(self.model.timer(event))
-        elif cmd:
-            event = self.cmd_queue.popleft()
-            self.apply(self.model.command(event))
-        elif hdr_ready:
-            port = hdr_ready.bit_length() - 1
-            if hdr_ready != 1 << port or not (hdr_valid >> port) & 1:
-                self.error(f"header ready {hdr_ready:04b} with valid {hdr_valid:04b}")
-            event = self.hdr_queue[port].popleft()
-            self.check_round_robin(port, hdr_valid)
-            out = self.model.header(event)
-            out.dec["port"] = port
-            self.apply(out, port)
+            self.owned_held.append((event, owner in owners))
 
-        # The next lookup result moves to the output in the cycle of a grant
-        if owned:
+            # The next lookup result moves to the output in the cycle of a handshake
             self.owned_moved = self.owned_shown - 1
             self.owned_shown = None
+
+        if check and self.model.checks:
+            gid = self.model.checks.popleft()
+            self.check_due.popleft()
+            if value(dut.o_check_group) != gid:
+                self.error(f"group check for {value(dut.o_check_group)}, expected {gid}")
+            self.apply(self.model.check(gid))
+        elif done and self.take("done"):
+            event = self.done_queue.popleft()
+            self.apply(self.model.done(event))
+        elif owned:
+            if not self.owned_held:
+                self.error("slot event granted with none taken")
+            else:
+                event, known = self.owned_held.popleft()
+                if known and (event["group"], event["seq"]) != self.model.owner[event["slot"]]:
+                    self.stale_owner_lookups += 1
+                self.apply(self.model.slot_event(event))
+        elif timer and self.take("timer"):
+            event = self.timer_queue.popleft()
+            self.apply(self.model.timer(event))
+        elif cmd and self.take("cmd"):
+            event = self.cmd_queue.popleft()
+            self.apply(self.model.command(event))
+        elif hdr_grant:
+            port = hdr_grant.bit_length() - 1
+            if hdr_grant != 1 << port or not (hdr_valid >> port) & 1:
+                self.error(f"header grant {hdr_grant:04b} with valid {hdr_valid:04b}")
+            elif not self.hdr_handed[port]:
+                self.error(f"header of ingress {port} granted with none taken")
+            else:
+                self.hdr_handed[port] -= 1
+                event = self.hdr_queue[port].popleft()
+                self.check_round_robin(port, hdr_valid)
+                out = self.model.header(event)
+                out.dec["port"] = port
+                self.apply(out, port)
 
         # A check enters its queue when the event that owes it is written back
         self.owe_checks()
@@ -420,6 +470,14 @@ class PipeBench:
 
         # A bench that swaps in another outcome of a decision may owe more
         self.owe_checks()
+
+    def take(self, name):
+        """A grant of a buffered event, which must have been taken first."""
+        if not self.handed[name]:
+            self.error(f"{name} granted with none taken")
+            return False
+        self.handed[name] -= 1
+        return True
 
     def check_in_reset(self):
         """Every input is offered in reset, so a high ready is a transfer taken."""
