@@ -819,6 +819,17 @@ request is loaded. The beat read at the head is registered in
 ``inr_egress_pack`` without an enable, because it is read only in the cycle
 after a data issue.
 
+The window is laid out alone, so none of its outputs may follow an input in
+the same cycle. It keeps a copy of the head and of the place of the head's
+data, loaded from the port's beat count and data issue, and a known bit per
+entry, loaded with the bit that the context will hold in the next cycle. The
+back-off of a polling send is counted in the window as well. The head beat
+and the read pick are therefore read from flops and add no cycle of latency.
+The assertions a_head_follows, a_place_follows and a_known_follows compare
+the copies with the port and the context in every cycle. Because a packet
+ends with every entry out of range, the range alone gates the pick
+(assertion a_range_active).
+
 Packing
 -------
 

@@ -63,7 +63,6 @@ module inr_egress_port
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int POLL_W = $clog2(POLL_DELAY + 1);
   localparam int ARB_W = 2;
   localparam logic [ARB_W-1:0] ARB_CTRL = ARB_W'(CTX_PER_PORT);
 
@@ -192,12 +191,9 @@ module inr_egress_port
   logic      [  BEAT_COUNT_W-1:0] act_beats;
   logic                           act_flush;
   logic      [BEATS_PER_SLOT-1:0] act_known;
-  logic                           poll_mode;
-  logic                           poll_ready;
   flags_t                         act_hdr_flags;
   wire_hdr_t                      act_hdr;
   logic      [  BEAT_COUNT_W-1:0] next_r;
-  logic      [        POLL_W-1:0] backoff_r;
   logic                           poison_acc_r;
   logic                           act_stale;
   logic                           head_valid;
@@ -205,9 +201,8 @@ module inr_egress_port
   lanes_t                         head_data;
   logic                           window_rd;
   beat_idx_t                      window_beat;
-  logic                           rsp_window;
 
-  assign act_req = ctx_req[active_sel_r];
+  assign act_req   = ctx_req[active_sel_r];
   assign act_beats = ctx_beats[active_sel_r];
   assign act_flush = ctx_flush[active_sel_r];
   assign act_known = ctx_known[active_sel_r];
@@ -215,11 +210,6 @@ module inr_egress_port
   // A stale resend ends with discard through the last beat's poison bit only,
   // so its send-done is not poisoned
   assign act_stale = o_ctx_stale[active_sel_r];
-
-  // Sends bound late and replays read every beat without waiting for an event
-  assign poll_mode = ctx_late[active_sel_r] || act_req.kind == SEND_REPLAY ||
-      act_req.kind == SEND_RESEND;
-  assign poll_ready = poll_mode && backoff_r == '0;
 
   always_comb begin
     unique case (act_req.kind)
@@ -403,7 +393,6 @@ module inr_egress_port
       active_sel_r <= '0;
       next_r       <= '0;
       poison_acc_r <= 1'b0;
-      backoff_r    <= '0;
       arb_last_r   <= ARB_CTRL;
       quarter_r    <= '0;
     end else begin
@@ -424,10 +413,6 @@ module inr_egress_port
         end
         if (last_issue) active_r <= 1'b0;
       end
-
-      if (arb_ctx) backoff_r <= '0;
-      else if (rsp_window && !rsp_final) backoff_r <= POLL_W'(POLL_DELAY);
-      else if (backoff_r != '0) backoff_r <= backoff_r - 1'b1;
     end
   end
 
@@ -436,40 +421,46 @@ module inr_egress_port
   // ============================================================================
 
   logic [BANKS-1:0] evt_active;
+  logic [BANKS-1:0] evt_start;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_evt_active
     assign evt_active[bank] = evt_for_ctx[bank][active_sel_r];
+    assign evt_start[bank]  = evt_for_ctx[bank][arb_sel];
   end
 
   inr_egress_window #(
-      .WINDOW_BEATS(WINDOW_BEATS)
+      .WINDOW_BEATS(WINDOW_BEATS),
+      .POLL_DELAY  (POLL_DELAY)
   ) u_window (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_active     (active_r),
-      .i_slot       (act_req.slot),
-      .i_beats      (act_beats),
-      .i_known      (act_known),
-      .i_poll_ready (poll_ready),
-      .i_next       (BEAT_IDX_W'(next_r)),
-      .i_issue      (data_issue),
-      .i_start      (arb_ctx),
-      .i_start_beats(ctx_beats[arb_sel]),
-      .i_evt_valid  (evt_active),
-      .i_evt        (i_evt),
-      .o_rd_valid   (window_rd),
-      .o_rd_beat    (window_beat),
-      .i_rd_take    (rd_take),
-      .i_rsp_valid  (rsp_valid && rsp_sel == active_sel_r),
-      .i_rsp_beat   (rsp.beat),
-      .i_rsp_poison (rsp.poison),
-      .i_rsp_final  (rsp_final),
-      .i_rsp_hit    (rsp_hit),
-      .i_bank_rsp   (i_rsp),
-      .o_rsp_window (rsp_window),
-      .o_head_valid (head_valid),
-      .o_head_poison(head_poison),
-      .o_head_data  (head_data)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_active         (active_r),
+      .i_slot           (act_req.slot),
+      .i_beats          (act_beats),
+      .i_known          (act_known),
+      .i_next           (BEAT_IDX_W'(next_r)),
+      .i_issue          (data_issue),
+      .i_start          (arb_ctx),
+      .i_start_slot     (ctx_req[arb_sel].slot),
+      .i_start_beats    (ctx_beats[arb_sel]),
+      .i_start_known    (ctx_known[arb_sel][WINDOW_BEATS-1:0]),
+      .i_start_late     (ctx_late[arb_sel]),
+      .i_start_kind     (ctx_req[arb_sel].kind),
+      .i_start_evt_valid(evt_start),
+      .i_evt_valid      (evt_active),
+      .i_evt            (i_evt),
+      .o_rd_valid       (window_rd),
+      .o_rd_beat        (window_beat),
+      .i_rd_take        (rd_take),
+      .i_rsp_valid      (rsp_valid && rsp_sel == active_sel_r),
+      .i_rsp_beat       (rsp.beat),
+      .i_rsp_poison     (rsp.poison),
+      .i_rsp_final      (rsp_final),
+      .i_rsp_hit        (rsp_hit),
+      .i_bank_rsp       (i_rsp),
+      .o_head_valid     (head_valid),
+      .o_head_poison    (head_poison),
+      .o_head_data      (head_data)
   );
 
   // ============================================================================

@@ -6,7 +6,8 @@ module inr_egress_window
   import inr_pkg::*;
   import inr_egress_pkg::*;
 #(
-    parameter int WINDOW_BEATS = 8
+    parameter int WINDOW_BEATS = 8,
+    parameter int POLL_DELAY   = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,11 +17,17 @@ module inr_egress_window
     input slot_t                          i_slot,
     input logic      [  BEAT_COUNT_W-1:0] i_beats,
     input logic      [BEATS_PER_SLOT-1:0] i_known,
-    input logic                           i_poll_ready,
     input beat_idx_t                      i_next,
     input logic                           i_issue,
-    input logic                           i_start,
-    input logic      [  BEAT_COUNT_W-1:0] i_start_beats,
+
+    // Packet start
+    input logic                          i_start,
+    input slot_t                         i_start_slot,
+    input logic       [BEAT_COUNT_W-1:0] i_start_beats,
+    input logic       [WINDOW_BEATS-1:0] i_start_known,
+    input logic                          i_start_late,
+    input send_kind_e                    i_start_kind,
+    input logic       [       BANKS-1:0] i_start_evt_valid,
 
     // Final-beat events of the active context
     input logic       [BANKS-1:0] i_evt_valid,
@@ -36,7 +43,6 @@ module inr_egress_window
     input  logic                  i_rsp_final,
     input  logic      [BANKS-1:0] i_rsp_hit,
     input  rdrsp_t    [BANKS-1:0] i_bank_rsp,
-    output logic                  o_rsp_window,
 
     // Head beat
     output logic   o_head_valid,
@@ -46,6 +52,38 @@ module inr_egress_window
 
   localparam int ENTRY_W = $clog2(WINDOW_BEATS);
   localparam int UPPER_W = BEAT_COUNT_W - ENTRY_W;
+  localparam int POLL_W = $clog2(POLL_DELAY + 1);
+
+  // ============================================================================
+  // Head
+  // ============================================================================
+
+  // The head and the place of its data are copies registered from the port's
+  // beat count and issue, so no input reaches the head beat or the read pick
+  logic [   ENTRY_W-1:0] head_r;
+  logic [   ENTRY_W-1:0] head_place_r;
+  logic [   ENTRY_W-1:0] head_nxt;
+  logic [BANK_SEL_W-1:0] head_bank_nxt;
+
+  always_comb begin
+    if (i_start) begin
+      head_nxt      = '0;
+      head_bank_nxt = bank_of(i_start_slot, '0);
+    end else begin
+      head_nxt      = ENTRY_W'(i_next) + ENTRY_W'(i_issue);
+      head_bank_nxt = bank_of(i_slot, i_next) + BANK_SEL_W'(i_issue);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r       <= '0;
+      head_place_r <= '0;
+    end else begin
+      head_r       <= head_nxt;
+      head_place_r <= ENTRY_W'(head_nxt >> BANK_SEL_W << BANK_SEL_W) | ENTRY_W'(head_bank_nxt);
+    end
+  end
 
   // ============================================================================
   // Entry map
@@ -58,7 +96,7 @@ module inr_egress_window
   logic         [BEAT_COUNT_W-1:0] entry_beat       [WINDOW_BEATS];
   logic         [     UPPER_W-1:0] entry_upper_r    [WINDOW_BEATS];
   logic         [WINDOW_BEATS-1:0] entry_in_range_r;
-  logic         [WINDOW_BEATS-1:0] entry_known;
+  logic         [WINDOW_BEATS-1:0] entry_known_r;
   logic         [WINDOW_BEATS-1:0] entry_candidate;
   logic         [WINDOW_BEATS-1:0] evt_write;
   logic         [WINDOW_BEATS-1:0] rsp_write;
@@ -66,17 +104,16 @@ module inr_egress_window
   logic         [     ENTRY_W-1:0] evt_entry        [       BANKS];
   logic                            rsp_window;
   logic         [     ENTRY_W-1:0] rsp_entry;
-  logic         [     ENTRY_W-1:0] head;
-
-  assign head = i_next[ENTRY_W-1:0];
+  logic                            poll_ready;
 
   // Each entry keeps the upper bits of its beat, which step by one window
   // when the entry is consumed, so no adder sits in front of the read pick.
+  // A packet ends with every entry out of range, so the range alone gates
+  // the pick.
   for (genvar entry = 0; entry < WINDOW_BEATS; entry++) begin : g_entry_map
     assign entry_beat[entry] = {entry_upper_r[entry], ENTRY_W'(entry)};
-    assign entry_known[entry] = i_known[entry_beat[entry][BEAT_IDX_W-1:0]];
-    assign entry_candidate[entry] = i_active && entry_state_r[entry] == ENTRY_EMPTY &&
-        entry_in_range_r[entry] && (entry_known[entry] || i_poll_ready);
+    assign entry_candidate[entry] = entry_state_r[entry] == ENTRY_EMPTY &&
+        entry_in_range_r[entry] && (entry_known_r[entry] || poll_ready);
   end
 
   // Events and responses that land in the window
@@ -91,7 +128,6 @@ module inr_egress_window
   assign rsp_window = i_rsp_valid && i_active &&
       entry_beat[rsp_entry] == BEAT_COUNT_W'(i_rsp_beat) &&
       entry_state_r[rsp_entry] == ENTRY_REQUESTED;
-  assign o_rsp_window = rsp_window;
 
   always_comb begin
     evt_write = '0;
@@ -102,8 +138,50 @@ module inr_egress_window
     if (rsp_window) rsp_write[rsp_entry] = 1'b1;
   end
 
-  assign o_head_valid  = entry_in_range_r[head] && entry_state_r[head] == ENTRY_VALID;
-  assign o_head_poison = entry_poison_r[head];
+  assign o_head_valid  = entry_in_range_r[head_r] && entry_state_r[head_r] == ENTRY_VALID;
+  assign o_head_poison = entry_poison_r[head_r];
+
+  // ============================================================================
+  // Known beats and poll back-off
+  // ============================================================================
+
+  // The known bits of the active context as it will hold them in the next
+  // cycle. A starting context takes its events from its own match bits.
+  logic [BEATS_PER_SLOT-1:0] known_nxt;
+  logic [  WINDOW_BEATS-1:0] start_known;
+
+  always_comb begin
+    known_nxt   = i_known;
+    start_known = i_start_known;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (i_evt_valid[bank]) known_nxt[i_evt[bank].beat] = 1'b1;
+      if (i_start_evt_valid[bank] && int'(i_evt[bank].beat) < WINDOW_BEATS) begin
+        start_known[i_evt[bank].beat[ENTRY_W-1:0]] = 1'b1;
+      end
+    end
+    if (i_rsp_valid && i_rsp_final) known_nxt[i_rsp_beat] = 1'b1;
+  end
+
+  // Sends bound late, replays and resends read every beat without waiting
+  // for an event, and back off after a read that was not final yet
+  logic              poll_mode_r;
+  logic [POLL_W-1:0] backoff_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poll_mode_r <= 1'b0;
+      backoff_r   <= '0;
+    end else if (i_start) begin
+      poll_mode_r <= i_start_late || is_retry(i_start_kind);
+      backoff_r   <= '0;
+    end else if (rsp_window && !i_rsp_final) begin
+      backoff_r <= POLL_W'(POLL_DELAY);
+    end else if (backoff_r != '0) begin
+      backoff_r <= backoff_r - 1'b1;
+    end
+  end
+
+  assign poll_ready = poll_mode_r && backoff_r == '0;
 
   // ============================================================================
   // Read pick
@@ -119,7 +197,7 @@ module inr_egress_window
     logic [WINDOW_BEATS-1:0] pool;
 
     for (int entry = 0; entry < WINDOW_BEATS; entry++) begin
-      above[entry] = entry_candidate[entry] && ENTRY_W'(entry) >= head;
+      above[entry] = entry_candidate[entry] && ENTRY_W'(entry) >= head_r;
     end
     pool = (above != '0) ? above : entry_candidate;
 
@@ -150,8 +228,10 @@ module inr_egress_window
   for (genvar entry = 0; entry < WINDOW_BEATS; entry++) begin : g_entry
     logic [       BANKS-1:0] evt_hit;
     logic                    evt_poison;
+    logic                    issue;
     logic [BEAT_COUNT_W-1:0] next_beat;
 
+    assign issue = i_issue && head_r == ENTRY_W'(entry);
     assign next_beat = {entry_upper_r[entry] + 1'b1, ENTRY_W'(entry)};
 
     always_ff @(posedge i_clk) begin
@@ -161,10 +241,17 @@ module inr_egress_window
       end else if (i_start) begin
         entry_upper_r[entry]    <= '0;
         entry_in_range_r[entry] <= BEAT_COUNT_W'(entry) < i_start_beats;
-      end else if (i_issue && head == ENTRY_W'(entry)) begin
+      end else if (issue) begin
         entry_upper_r[entry]    <= entry_upper_r[entry] + 1'b1;
         entry_in_range_r[entry] <= next_beat < i_beats;
       end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) entry_known_r[entry] <= 1'b0;
+      else if (i_start) entry_known_r[entry] <= start_known[entry];
+      else if (issue) entry_known_r[entry] <= known_nxt[next_beat[BEAT_IDX_W-1:0]];
+      else entry_known_r[entry] <= known_nxt[entry_beat[entry][BEAT_IDX_W-1:0]];
     end
 
     always_comb begin
@@ -186,7 +273,7 @@ module inr_egress_window
         entry_state_r[entry] <= ENTRY_VALID;
       end else if (rsp_write[entry]) begin
         entry_state_r[entry] <= i_rsp_final ? ENTRY_VALID : ENTRY_EMPTY;
-      end else if (i_issue && head == ENTRY_W'(entry)) begin
+      end else if (issue) begin
         entry_state_r[entry] <= ENTRY_EMPTY;
       end else if (i_rd_take && data_pick[entry]) begin
         entry_state_r[entry] <= ENTRY_REQUESTED;
@@ -208,12 +295,8 @@ module inr_egress_window
   // no bank select. The data are one flop vector, because several banks
   // write in one cycle and a RAM could not take it.
   lanes_t [WINDOW_BEATS-1:0] place_data_r;
-  logic   [  BANK_SEL_W-1:0] head_bank;
-  logic   [     ENTRY_W-1:0] head_place;
 
-  assign head_bank   = bank_of(i_slot, i_next);
-  assign head_place  = ENTRY_W'(head >> BANK_SEL_W << BANK_SEL_W) | ENTRY_W'(head_bank);
-  assign o_head_data = place_data_r[head_place];
+  assign o_head_data = place_data_r[head_place_r];
 
   for (genvar place = 0; place < WINDOW_BEATS; place++) begin : g_place
     localparam int PLACE_BANK = place % BANKS;
@@ -266,6 +349,27 @@ module inr_egress_window
         i_slot, i_rsp_beat
     ) == BANK_SEL_W'(bank));
   end
+
+  // The registered head, known bits and range stand in for the port's own
+  // state, so they must agree with it in every cycle
+  a_head_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r == ENTRY_W'(i_next));
+
+  a_place_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active |-> head_place_r == (ENTRY_W'(head_r >> BANK_SEL_W << BANK_SEL_W) | ENTRY_W'(bank_of(
+      i_slot, i_next
+  ))));
+
+  for (genvar entry = 0; entry < WINDOW_BEATS; entry++) begin : g_known_check
+    a_known_follows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_active && entry_in_range_r[entry] |->
+        entry_known_r[entry] == i_known[entry_beat[entry][BEAT_IDX_W-1:0]]);
+  end
+
+  a_range_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_in_range_r != '0 |-> i_active);
 
   a_window_events_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
