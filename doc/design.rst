@@ -232,7 +232,10 @@ late, or loses its cycle there to a read-back or a merge turn, it reads the
 word again once the predecessor has written. The forward path runs from the
 ALU output registers into the ALU's first stage without a register of its
 own, because one more cycle would stretch a word's merge loop to six cycles
-and break the lockstep rate.
+and break the lockstep rate. The choice between ``acc_r`` and the ALU's
+result registers is therefore made inside ``inr_alu``, and the bank sends
+only the flag of a forwarded merge (``o_alu_forward_next``), one cycle ahead
+of the merge, so the forward path stays inside the ALU.
 
 The new metadata of a word is formed from the ALU output registers and
 loaded into the write stage. ``inr_alu`` registers the narrowing flags of its
@@ -386,6 +389,13 @@ Invalid is raised only for a signalling NaN input or infinity minus infinity.
 INT32 operations and stores raise no flags. The flags of an operation are the
 OR over its 32 lanes.
 
+A merge that the bank forwards takes the result of the merge one pass ahead
+as its accumulator. The bank marks it on ``i_forward_next`` in the cycle
+before its ``i_valid``. The ALU registers the flag (``forward_r``) and feeds
+``o_result`` to the lanes in place of ``i_acc``, so the select fans out from a
+register of the ALU and the loop from the result registers back into the
+first stage gains one multiplexer level and no cycle.
+
 ``inr_alu_narrow``, which the egress places ahead of packing, narrows FP32
 lanes to BF16, FP16, E4M3 or E5M2 with round to nearest even in two cycles. A
 narrow result is right-aligned in its lane. The canonical NaNs are 0x7FC0
@@ -423,24 +433,26 @@ The merge classifies the result registers, applies the rule and registers
 the OR over the lanes in one cycle (``narrow_flags_r``), and it leaves the
 magnitude unused, so no shifter is built for it.
 
-The synthesized ALU was timed as the bank was, with 30% of the clock as input
-and output delay, the port budget of the flow settings at the time. The results are listed in the following table, with the
-cell count of the netlist before buffering. The 4-lane row was measured by
-make synth UNIT=inr_alu, and the 32-lane row by make synth UNIT=inr_alu
-VERILOG_TOP_PARAMS="NUM_LANES 32".
+The synthesized ALU was timed as the bank was. The results are listed in the
+following table, with the cell count of the netlist before buffering. The
+4-lane row was measured by make synth UNIT=inr_alu under the present port
+budgets, with the forward choice in the ALU. The 32-lane row was measured by
+make synth UNIT=inr_alu VERILOG_TOP_PARAMS="NUM_LANES 32" before that
+choice moved into the ALU, with 30% of the clock as input and output delay,
+the port budget of the flow settings at the time.
 
 =====  =======  ==========  ==========  ==========  ==============================
 Lanes  Cells    Unbuffered  Buffered    Flag path   Worst path after buffering
                 setup (ps)  setup (ps)  (ps)
 =====  =======  ==========  ==========  ==========  ==============================
-4      13,715   +475.6      +402.7      +725.4      ``i_data`` to a lane's early
-                                                    result, 23 levels
+4      14,234   +152.2      +102.9      +727.4      ``i_acc`` to a lane's early
+                                                    result, 22 levels
 32     106,893  +385.2      +336.2      +588.0      ``i_acc`` to a lane's early
                                                     result, 24 levels
 =====  =======  ==========  ==========  ==========  ==============================
 
 The flag path runs from ``format_r`` through the classification of a lane and
-the OR over the lanes to ``narrow_flags_r``, in 27 levels at 4 lanes and 32
+the OR over the lanes to ``narrow_flags_r``, in 26 levels at 4 lanes and 32
 at 32 lanes, and its slack is given after buffering. Hold slack is +69.6 ps
 at both sizes.
 

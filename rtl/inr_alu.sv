@@ -14,6 +14,7 @@ module inr_alu
     input  op_e                                i_op,
     input  logic                               i_int,
     input  logic                               i_store,
+    input  logic                               i_forward_next,
     input  logic   [NUM_LANES-1:0][LANE_W-1:0] i_acc,
     input  logic   [NUM_LANES-1:0][LANE_W-1:0] i_data,
     input  dtype_e                             i_dtype,
@@ -38,6 +39,22 @@ module inr_alu
   assign o_valid = valid_r[ALU_LATENCY-1];
 
   // ============================================================================
+  // Accumulator operand
+  // ============================================================================
+
+  // A forwarded merge takes the result of its predecessor, one pass ahead,
+  // from the result registers. The bank marks it a cycle early, so the select
+  // leaves a register here and fans out to the lanes before i_acc arrives.
+  logic                             forward_r;
+  logic [NUM_LANES-1:0][LANE_W-1:0] acc;
+
+  always_ff @(posedge i_clk) begin
+    forward_r <= i_forward_next;
+  end
+
+  assign acc = forward_r ? o_result : i_acc;
+
+  // ============================================================================
   // Lanes
   // ============================================================================
 
@@ -49,7 +66,7 @@ module inr_alu
         .i_op    (i_op),
         .i_int   (i_int),
         .i_store (i_store),
-        .i_acc   (i_acc[lane]),
+        .i_acc   (acc[lane]),
         .i_data  (i_data[lane]),
         .o_result(o_result[lane]),
         .o_flags (lane_flags[lane])
@@ -141,6 +158,9 @@ module inr_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##ALU_LATENCY o_valid);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##ALU_LATENCY !o_valid);
+
+  // A forwarded merge finds its predecessor's result at the output
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && forward_r |-> o_valid);
 
   // Merges never narrow, and a store raises nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_flags.saturated);

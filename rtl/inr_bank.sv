@@ -23,6 +23,7 @@ module inr_bank
     output op_e        o_alu_op,
     output logic       o_alu_int,
     output logic       o_alu_store,
+    output logic       o_alu_forward_next,
     output lanes_t     o_alu_acc,
     output lanes_t     o_alu_data,
     output dtype_e     o_alu_dtype,
@@ -431,19 +432,21 @@ module inr_bank
   logic       forward_narrow_r;
   lanes_t     result_r;
 
-  assign alu_in      = stage_r[AGE_ALU_IN];
-  assign alu_out     = stage_r[AGE_ALU_OUT];
+  assign alu_in             = stage_r[AGE_ALU_IN];
+  assign alu_out            = stage_r[AGE_ALU_OUT];
 
-  // The forward runs from the ALU output registers straight back into its
-  // first stage. A register here would stretch the merge loop of one word
-  // to six cycles and break the lockstep rate.
-  assign o_alu_valid = stage_valid_r[AGE_ALU_IN];
-  assign o_alu_op    = alu_in.op;
-  assign o_alu_int   = alu_in.is_int;
-  assign o_alu_store = alu_in.store || alu_in.read_back;
-  assign o_alu_acc   = alu_in.forward ? i_alu_result : acc_r;
-  assign o_alu_data  = alu_in.read_back ? acc_r : buffer_data;
-  assign o_alu_dtype = alu_in.dtype;
+  // A forwarded op takes its accumulator from the ALU's own output
+  // registers. A register on that path would stretch the merge loop of one
+  // word to six cycles and break the lockstep rate, so the ALU makes the
+  // choice itself, from a flag that leaves here a cycle ahead of the op.
+  assign o_alu_valid        = stage_valid_r[AGE_ALU_IN];
+  assign o_alu_op           = alu_in.op;
+  assign o_alu_int          = alu_in.is_int;
+  assign o_alu_store        = alu_in.store || alu_in.read_back;
+  assign o_alu_forward_next = stage_r[AGE_ALU_IN-1].forward;
+  assign o_alu_acc          = acc_r;
+  assign o_alu_data         = alu_in.read_back ? acc_r : buffer_data;
+  assign o_alu_dtype        = alu_in.dtype;
 
   // Lanes 0 to endi, since stai is always 0
   always_comb begin
@@ -846,6 +849,11 @@ module inr_bank
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_beat_ready, o_rd_ready, o_final_valid, o_rsp_valid, o_poison_valid, o_alu_valid, o_count}
+  ));
+  a_forward_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[AGE_ALU_IN-1] |-> !$isunknown(
+      o_alu_forward_next
   ));
 `endif
 

@@ -178,6 +178,7 @@ module inr_top
   op_e            [                  BANKS-1:0] alu_in_op;
   logic           [                  BANKS-1:0] alu_in_int;
   logic           [                  BANKS-1:0] alu_in_store;
+  logic           [                  BANKS-1:0] alu_forward_next;
   lanes_t         [                  BANKS-1:0] alu_in_acc;
   lanes_t         [                  BANKS-1:0] alu_in_data;
   dtype_e         [                  BANKS-1:0] alu_in_dtype;
@@ -337,6 +338,7 @@ module inr_top
         .o_alu_op          (alu_in_op[bank_index]),
         .o_alu_int         (alu_in_int[bank_index]),
         .o_alu_store       (alu_in_store[bank_index]),
+        .o_alu_forward_next(alu_forward_next[bank_index]),
         .o_alu_acc         (alu_in_acc[bank_index]),
         .o_alu_data        (alu_in_data[bank_index]),
         .o_alu_dtype       (alu_in_dtype[bank_index]),
@@ -366,6 +368,7 @@ module inr_top
         .i_op          (alu_in_op[bank_index]),
         .i_int         (alu_in_int[bank_index]),
         .i_store       (alu_in_store[bank_index]),
+        .i_forward_next(alu_forward_next[bank_index]),
         .i_acc         (alu_in_acc[bank_index]),
         .i_data        (alu_in_data[bank_index]),
         .i_dtype       (alu_in_dtype[bank_index]),

@@ -4,7 +4,7 @@
 
 import os
 import random
-from collections import Counter
+from collections import Counter, deque
 from dataclasses import dataclass
 
 import cocotb
@@ -56,6 +56,7 @@ class Operation:
     data: list
     dtype: int = None
     lanes: int = None
+    forward: bool = False
 
 
 def random_dtype(rng, is_int):
@@ -87,6 +88,8 @@ class AluBench(PipeBench):
         super().__init__(dut, seed, LATENCY)
         self.narrow_coverage = Counter()
         self.narrow_due = None
+        self.forwarded = 0
+        self.forward_ahead = deque()
 
     def count_narrowing(self, dtype, lane_flags, narrowed):
         """Narrowing outcomes of each type, and how often the lane mask mattered."""
@@ -116,6 +119,7 @@ class AluBench(PipeBench):
         dut.i_op.value = self.rng.choice((OP_SUM, OP_MIN, OP_MAX))
         dut.i_int.value = self.rng.getrandbits(1)
         dut.i_store.value = self.rng.getrandbits(1)
+        self.drive_forward_next()
         dut.i_acc.value = self.rng.getrandbits(32 * LANES)
         dut.i_data.value = self.rng.getrandbits(32 * LANES)
         dut.i_dtype.value = self.rng.randrange(6)
@@ -132,9 +136,22 @@ class AluBench(PipeBench):
         dut.i_int.value = int(operation.is_int)
         dut.i_store.value = int(operation.store)
         dut.i_acc.value = model.pack_lanes(operation.acc)
+        self.drive_forward_next()
         dut.i_data.value = model.pack_lanes(operation.data)
         dut.i_dtype.value = operation.dtype
         dut.i_lanes.value = operation.lanes
+
+        # A forwarded operation takes the reference result of the operation
+        # one latency back, and i_acc carries noise that must not be used
+        if operation.forward:
+            earlier, _ = self.history[0]
+            if earlier is None or any(reset for _, reset in self.history):
+                self.errors.append("a forwarded operation without a result to take")
+            else:
+                operation.acc = list(earlier[1])
+                dut.i_acc.value = self.rng.getrandbits(32 * LANES)
+                self.forwarded += 1
+
         results, flags = model.merge(operation.op, operation.is_int, operation.store, operation.acc, operation.data)
         lane_flags = model.lane_flag_list(operation.dtype, results)
         narrowed = 0
@@ -157,7 +174,28 @@ class AluBench(PipeBench):
         super().check(step_index)
 
     async def run(self, steps):
-        await super().run(list(steps) + [None])
+        steps = list(steps) + [None]
+        self.plan_forwarding(steps)
+        await super().run(steps)
+
+    def plan_forwarding(self, steps):
+        """Keep a forward only where the step one latency back is an operation
+        with no reset since, and queue each step's i_forward_next, which
+        announces the step after it. None leaves it free. The last step of a
+        run announces the first of the next, which is never forwarded."""
+        for index, step in enumerate(steps):
+            if isinstance(step, Operation) and step.forward:
+                window = steps[max(index - LATENCY, 0):index]
+                step.forward = index >= LATENCY and isinstance(window[0], Operation) and \
+                    RESET not in window
+        flags = [step.forward if isinstance(step, Operation) else None for step in steps[1:]]
+        self.forward_ahead = deque(flags + [None] * LATENCY + [False])
+
+    def drive_forward_next(self):
+        flag = self.forward_ahead.popleft() if self.forward_ahead else None
+        if flag is None:
+            flag = self.rng.getrandbits(1)
+        self.dut.i_forward_next.value = int(flag)
 
     def compare_narrow(self, step_index, operation, results, narrowed):
         got_narrowed = self.dut.o_merge_narrow_flags.value.to_unsigned()
@@ -582,6 +620,30 @@ async def test_random_full_rate(dut):
         for outcome in ("none", "inexact", "invalid", limit):
             assert coverage[(dtype, outcome)] >= 20, f"type {dtype} {outcome} hit {coverage[(dtype, outcome)]} times"
     assert coverage["masked"] >= 200, f"lane mask changed the flags {coverage['masked']} times"
+
+
+@cocotb.test()
+async def test_forward_chains(dut):
+    """Operations that take the result of the operation one latency back in
+    place of i_acc, in chains, beside idle cycles and resets."""
+    bench = AluBench(dut, SEED)
+    await bench.start()
+    rng = bench.rng
+    steps = []
+    for _ in range(4000):
+        roll = rng.random()
+        if roll < 0.005:
+            steps += [RESET] * rng.randint(1, 3)
+        elif roll < 0.1:
+            steps.append(None)
+        else:
+            operation = random_operation(rng)
+            operation.forward = rng.random() < 0.7
+            steps.append(operation)
+    await bench.run(steps)
+    bench.finish(3000)
+    assert bench.forwarded >= 2000, f"only {bench.forwarded} operations forwarded"
+    dut._log.info(f"{bench.forwarded} forwarded operations")
 
 
 @cocotb.test()

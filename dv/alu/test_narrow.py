@@ -52,6 +52,7 @@ class NarrowBench(PipeBench):
         dut.i_op.value = 0
         dut.i_int.value = 0
         dut.i_store.value = 0
+        dut.i_forward_next.value = 0
         dut.i_acc.value = 0
         dut.i_data.value = 0
         dut.i_dtype.value = DT_FP32

@@ -36,6 +36,7 @@ module inr_bank_tb
   op_e    alu_in_op;
   logic   alu_in_int;
   logic   alu_in_store;
+  logic   alu_forward_next;
   lanes_t alu_in_acc;
   lanes_t alu_in_data;
   dtype_e alu_in_dtype;
@@ -58,6 +59,7 @@ module inr_bank_tb
       .o_alu_op          (alu_in_op),
       .o_alu_int         (alu_in_int),
       .o_alu_store       (alu_in_store),
+      .o_alu_forward_next(alu_forward_next),
       .o_alu_acc         (alu_in_acc),
       .o_alu_data        (alu_in_data),
       .o_alu_dtype       (alu_in_dtype),
@@ -87,6 +89,7 @@ module inr_bank_tb
       .i_op          (alu_in_op),
       .i_int         (alu_in_int),
       .i_store       (alu_in_store),
+      .i_forward_next(alu_forward_next),
       .i_acc         (alu_in_acc),
       .i_data        (alu_in_data),
       .i_dtype       (alu_in_dtype),

@@ -23,8 +23,10 @@ module inr_bank_check
     input slot_evt_t  o_poison,
 
     input logic   o_alu_valid,
+    input logic   o_alu_forward_next,
     input lanes_t o_alu_acc,
     input lanes_t o_alu_data,
+    input lanes_t i_alu_result,
 
     input logic                     ram_wr_en,
     input logic  [WORD_INDEX_W-1:0] ram_wr_index,
@@ -68,6 +70,8 @@ module inr_bank_check
   bank_op_t                alu_op;
   word_index_t             alu_index;
   logic                    merging;
+  logic                    alu_forward_r;
+  lanes_t                  alu_acc;
 
   assign written_data = word_data(ram_wr_data);
   assign beat_index = index_of(i_beat.meta.slot, i_beat.meta.beat);
@@ -76,6 +80,13 @@ module inr_bank_check
   assign alu_op = stage_r[AGE_ALU_IN];
   assign alu_index = index_of(alu_op.slot, alu_op.beat);
   assign merging = o_alu_valid && !alu_op.read_back && !alu_op.err_double && checked_r[alu_index];
+
+  // Accumulator operand as the ALU selects it
+  always_ff @(posedge i_clk) begin
+    alu_forward_r <= o_alu_forward_next;
+  end
+
+  assign alu_acc = alu_forward_r ? i_alu_result : o_alu_acc;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,7 +152,7 @@ module inr_bank_check
 
   a_merge_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merging |-> o_alu_acc == merged_r[alu_index])
+      merging |-> alu_acc == merged_r[alu_index])
   else $error("inr_bank: merge into word %0d misses an earlier merge", alu_index);
 
   // Nothing else changes a word between its writes, so the checks after each
@@ -168,26 +179,28 @@ bind inr_bank inr_bank_check #(
     .NUM_SLOTS  (NUM_SLOTS),
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_bank_check (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .beat_take     (beat_take),
-    .i_beat        (i_beat),
-    .i_free_valid  (i_free_valid),
-    .i_free        (i_free),
-    .o_poison_valid(o_poison_valid),
-    .o_poison      (o_poison),
-    .o_alu_valid   (o_alu_valid),
-    .o_alu_acc     (o_alu_acc),
-    .o_alu_data    (o_alu_data),
-    .ram_wr_en     (ram_wr_en),
-    .ram_wr_index  (ram_wr_index),
-    .ram_wr_data   (ram_wr_data),
-    .cmp_valid     (u_collide.cmp_valid_r),
-    .cmp_op        (u_collide.cmp_r),
-    .pri_valid     (u_collide.pri_valid_r),
-    .pri_op        (u_collide.pri_r),
-    .queue_valid   (u_collide.queue_valid_r),
-    .queue_op      (u_collide.queue_op_r),
-    .stage_valid_r (stage_valid_r),
-    .stage_r       (stage_r)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .beat_take         (beat_take),
+    .i_beat            (i_beat),
+    .i_free_valid      (i_free_valid),
+    .i_free            (i_free),
+    .o_poison_valid    (o_poison_valid),
+    .o_poison          (o_poison),
+    .o_alu_valid       (o_alu_valid),
+    .o_alu_forward_next(o_alu_forward_next),
+    .o_alu_acc         (o_alu_acc),
+    .o_alu_data        (o_alu_data),
+    .i_alu_result      (i_alu_result),
+    .ram_wr_en         (ram_wr_en),
+    .ram_wr_index      (ram_wr_index),
+    .ram_wr_data       (ram_wr_data),
+    .cmp_valid         (u_collide.cmp_valid_r),
+    .cmp_op            (u_collide.cmp_r),
+    .pri_valid         (u_collide.pri_valid_r),
+    .pri_op            (u_collide.pri_r),
+    .queue_valid       (u_collide.queue_valid_r),
+    .queue_op          (u_collide.queue_op_r),
+    .stage_valid_r     (stage_valid_r),
+    .stage_r           (stage_r)
 );

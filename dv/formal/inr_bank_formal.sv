@@ -35,6 +35,7 @@ module inr_bank_formal
   op_e                     alu_in_op;
   logic                    alu_in_int;
   logic                    alu_in_store;
+  logic                    alu_forward_next;
   lanes_t                  alu_in_acc;
   lanes_t                  alu_in_data;
   dtype_e                  alu_in_dtype;
@@ -68,6 +69,7 @@ module inr_bank_formal
       .o_alu_op          (alu_in_op),
       .o_alu_int         (alu_in_int),
       .o_alu_store       (alu_in_store),
+      .o_alu_forward_next(alu_forward_next),
       .o_alu_acc         (alu_in_acc),
       .o_alu_data        (alu_in_data),
       .o_alu_dtype       (alu_in_dtype),
@@ -91,10 +93,12 @@ module inr_bank_formal
   );
 
   // ALU lane 0 as INT32 sum and store, the only operations of the tracked
-  // word. The other lanes and the flags reach only other words and the
-  // metadata, so they are left free.
+  // word, with the ALU's choice of the forwarded result. The other lanes and
+  // the flags reach only other words and the metadata, so they are left free.
   logic                alu_valid_r       [ALU_LATENCY];
   logic   [LANE_W-1:0] alu_result_r      [ALU_LATENCY];
+  logic                alu_forward_r;
+  logic   [LANE_W-1:0] alu_acc;
 
   (* anyseq *)flags_t              free_flags;
   (* anyseq *)flags_t              free_narrow_flags;
@@ -109,7 +113,13 @@ module inr_bank_formal
   end
 
   always_ff @(posedge i_clk) begin
-    alu_result_r[0] <= alu_in_store ? alu_in_data[0] : alu_in_acc[0] + alu_in_data[0];
+    alu_forward_r <= alu_forward_next;
+  end
+
+  assign alu_acc = alu_forward_r ? alu_result_r[ALU_LATENCY-1] : alu_in_acc[0];
+
+  always_ff @(posedge i_clk) begin
+    alu_result_r[0] <= alu_in_store ? alu_in_data[0] : alu_acc + alu_in_data[0];
     for (int stage = 1; stage < ALU_LATENCY; stage++) alu_result_r[stage] <= alu_result_r[stage-1];
   end
 
@@ -250,8 +260,7 @@ module inr_bank_formal
   // Each merge of the word adds to the sum of every merge before it, and
   // once the word is idle every beat taken has been merged and stored
   a_merge_chain :
-  assert property (@(posedge i_clk)
-      !i_rst_n || !tracking_r || !merging || alu_in_acc[0] == merged_r);
+  assert property (@(posedge i_clk) !i_rst_n || !tracking_r || !merging || alu_acc == merged_r);
   a_sum_merged :
   assert property (@(posedge i_clk) !i_rst_n || !tracking_r || busy || merged_r == expected_r);
   a_sum_landed :
