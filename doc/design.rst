@@ -198,7 +198,7 @@ table.
 =====  ===================  =======================================================
 Stage  Name                 Work
 =====  ===================  =======================================================
-0      Port                 Handshake, beat buffer write
+0      Port                 Handshake, beat buffer write, port register
 1      Compare              Generation check at entry, and word address and
                             generation against the beat in stage 2, the ops in
                             stages 3 to 11 and the collision queue
@@ -215,6 +215,9 @@ Stage  Name                 Work
 14     Event                Final-beat event of the word written
 =====  ===================  =======================================================
 
+The cycle figures of a merge in this section count from its handshake, or,
+for a beat that a read-back held in the port register, from the cycle in
+which it leaves that register.
 A merge with nothing ahead of it writes its word 13 cycles after its handshake
 and raises its final-beat event 14 cycles after it. The generation check for
 the write is made as the op enters stage 13, against every free up to the one
@@ -249,12 +252,22 @@ through the flag OR into a bank register in one cycle. The assertions
 a_write_narrow and a_forward_narrow check that the flags are taken only for
 the merge in the write stage and for a forwarded successor of the same word.
 
-Each beat takes the lowest free entry of the beat buffer. The entry for the
-next beat is found a cycle ahead from the registered free map, once with the
-entry that the port may take and once without it, and the handshake selects
-one of the two. The valid inputs from the crossbar and from the egress read
-arbiter therefore reach the allocation through the handshake and a 2:1
-multiplexer alone.
+Each beat takes the lowest free entry of the beat buffer at its handshake.
+The entry for the next beat is found a cycle ahead from the registered free
+map, once with the entry that the port may take and once without it, and the
+handshake selects one of the two. The valid input from the crossbar
+therefore reaches the allocation through the handshake and a 2:1 multiplexer
+alone.
+
+The port takes a beat while the collision queue has room and the one-entry
+port register (``inr_skid``) is empty, so ``o_beat_ready`` depends on flops
+and the reset alone. A beat taken in a cycle that takes a read-back is
+written to the beat buffer at once, and its record waits in the port
+register until the next cycle without a read-back. The port refuses beats
+while the register is full. Room cannot shrink while no beat enters, so a
+held beat always has room (assertion a_held_room), and the queue, both entry
+stages and the port register together hold at most 16 beats. Without
+read-backs the register stays empty and adds no cycle.
 
 The poison output is driven by registers of its own, loaded as an op enters
 the write stage, and changes in the write cycle. The final-beat event waits
@@ -281,23 +294,26 @@ table, with the cell count of the netlist before buffering.
 Slots  Cells    Macros  Unbuffered  Buffered    Worst path after buffering
                         setup (ps)  setup (ps)
 =====  =======  ======  ==========  ==========  ====================================
-64     43,348   99      +208.3      +497.8      ``i_rd_valid`` to ``o_beat_ready``
+64     42,244   99      +209.5      +151.5      ``i_rst_n`` to ``o_rd_ready``
 512    131,933  631     -5,554.7    +528.3      ``i_rd_valid`` to the collision
                                                 queue
 =====  =======  ======  ==========  ==========  ====================================
 
-The 64-slot row was measured by make synth UNIT=inr_bank on the bank whose
-final-beat event leaves a cycle after the write. Its hold slack is +37.0 ps.
-The path from ``i_alu_narrow_flags`` through the metadata encoder to the RAM
-write data is 8 levels with +845.9 ps of slack, after an input delay of 30%
-of the clock that stands in for the ALU's flag register. The 512-slot row was measured by the same flow with the
-reduced size removed from the flow settings, before the narrowing flags, the
-RAM bypass and the merge turn were added, so it lacks the 1,172 flops of the
-bypass register. Both use the flow's area
-script. At 512 slots the issue-stage address drives 4,096 beat-valid flops,
-512 generations, the collision compare and the 608 word macros. Its
-paths keep at least 829.7 ps of slack after buffering, but wire load is not
-included, so their margin after placement is not known.
+The 64-slot row was measured by make synth UNIT=inr_bank with the port
+register and the forward choice in the ALU, under the port budgets of the flow
+settings (half of the clock at every data input and output, a fifth at the
+reset). No output follows a data input in the same cycle. The worst data path
+runs from ``i_rd_valid`` through the issue choice to the issue-stage record in
+23 levels with +155.5 ps of slack. Hold slack is +37.0 ps. The path from
+``i_alu_narrow_flags`` through the metadata encoder to the RAM write data is 8
+levels with +498.1 ps of slack. The 512-slot row was measured by the same flow
+with the reduced size removed from the flow settings, before the narrowing
+flags, the RAM bypass and the merge turn were added, so it lacks the 1,172
+flops of the bypass register. Both use the flow's area script. At 512 slots
+the issue-stage address drives 4,096 beat-valid flops, 512 generations, the
+collision compare and the 608 word macros. Its paths keep at least 829.7 ps of
+slack after buffering, but wire load is not included, so their margin after
+placement is not known.
 
 Read-back and errors
 --------------------
@@ -305,21 +321,24 @@ Read-back and errors
 A read-back takes the slot of a merge at the issue stage, and its response
 leaves five cycles after its handshake. It is not ordered against merges.
 Apart from the merge turns below, only a collision-queue entry that is due
-outranks it, and the port takes no beat in a cycle that takes a read-back.
+outranks it, and no beat leaves stage 0 in a cycle that takes a read-back. A
+beat that the port takes in such a cycle waits in the port register.
 
 To keep read-backs from holding merges back, the bank counts the cycles in a
-row in which a ready queue entry is passed over, or a beat at the port is
-refused for a read-back while the queue has room. After four such cycles the
-next cycle without a due entry is a merge turn. In a merge turn read-backs
-are refused, a ready entry issues ahead of the beat at the priority stage,
-and the port can take a beat. Ready entries are taken round robin. A beat
-with room is therefore refused for read-backs at most four cycles in a row,
-and a ready entry issues within 80 cycles (16 entries of five cycles each),
-not counting cycles in which a due entry issues. Without due entries, a
-merge that has no other op of its word in the bank raises its final-beat
-event at most 94 cycles after its handshake. The assertions a_port_wait and
-a_ready_wait check both limits. The turn is held in a register, so
-``o_rd_ready`` still depends on flops alone.
+row in which a ready queue entry is passed over, or a beat at stage 0 is
+held back for a read-back while the queue has room. After four such cycles
+the next cycle without a due entry is a merge turn. In a merge turn
+read-backs are refused, a ready entry issues ahead of the beat at the
+priority stage, and the beat at stage 0 enters. Ready entries are taken
+round robin. A beat with room therefore waits for read-backs at most four
+cycles in a row, and a ready entry issues within 80 cycles (16 entries of
+five cycles each), not counting cycles in which a due entry issues. Without
+due entries, a merge that has no other op of its word in the bank raises its
+final-beat event at most 94 cycles after it leaves stage 0. That is at most
+98 cycles after its handshake, because a held beat leaves the port register
+within four cycles. The assertions a_port_wait and a_ready_wait check both
+limits. The turn is held in a register, so ``o_rd_ready`` still depends on
+flops alone.
 
 A read-back that finds a correctable error writes the corrected word back in
 the write slot of the merge it displaced, and one that finds an uncorrectable

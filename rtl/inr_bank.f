@@ -1,6 +1,7 @@
 inr_pkg.sv
 -f inr_macros.f
 inr_ram_1r1w.sv
+inr_skid.sv
 inr_bank_pkg.sv
 inr_secded_enc.sv
 inr_secded_dec.sv

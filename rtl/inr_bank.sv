@@ -126,6 +126,12 @@ module inr_bank
   logic                               room;
   logic                               collide_rd_ready;
   logic                               rd_take;
+  logic                               port_ready;
+  logic                               port_take;
+  port_beat_t                         port_beat;
+  logic                               intake_valid;
+  logic                               intake_ready;
+  port_beat_t                         intake;
   logic                               beat_take;
   bank_op_t                           enter;
   bank_op_t                           rd_op;
@@ -153,23 +159,50 @@ module inr_bank
 
   assign o_rd_ready   = i_rst_n && collide_rd_ready;
   assign rd_take      = i_rd_valid && o_rd_ready;
-  assign o_beat_ready = i_rst_n && room && !rd_take;
-  assign beat_take    = i_beat_valid && o_beat_ready;
+  assign o_beat_ready = i_rst_n && room && port_ready;
+  assign port_take    = i_beat_valid && o_beat_ready;
+  assign intake_ready = i_rst_n && room && !rd_take;
+  assign beat_take    = intake_valid && intake_ready;
 
+  // The beat data goes to the beat buffer at the port handshake, and only
+  // the record waits in the port register
   always_comb begin
-    enter              = '0;
-    enter.slot         = i_beat.meta.slot;
-    enter.gen          = i_beat.meta.gen;
-    enter.beat         = i_beat.meta.beat;
-    enter.op           = i_beat.meta.op;
-    enter.is_int       = i_beat.meta.is_int;
-    enter.dtype        = i_beat.meta.dtype;
-    enter.endi         = i_beat.meta.endi;
-    enter.store        = i_beat.meta.store;
-    enter.child_count  = i_beat.meta.child_count;
-    enter.poison       = i_beat.meta.poison;
-    enter.buffer_index = alloc_index_r;
-    enter.kill         = freed(enter, free_valid_r, free_r);
+    port_beat                 = '0;
+    port_beat.op.slot         = i_beat.meta.slot;
+    port_beat.op.gen          = i_beat.meta.gen;
+    port_beat.op.beat         = i_beat.meta.beat;
+    port_beat.op.op           = i_beat.meta.op;
+    port_beat.op.is_int       = i_beat.meta.is_int;
+    port_beat.op.dtype        = i_beat.meta.dtype;
+    port_beat.op.endi         = i_beat.meta.endi;
+    port_beat.op.store        = i_beat.meta.store;
+    port_beat.op.child_count  = i_beat.meta.child_count;
+    port_beat.op.poison       = i_beat.meta.poison;
+    port_beat.op.buffer_index = alloc_index_r;
+    port_beat.empty           = !i_beat.meta.strb;
+  end
+
+  // A beat taken in a cycle that takes a read-back waits here for the next
+  // cycle without one, which keeps i_rd_valid out of o_beat_ready. The port
+  // takes a beat only with room, and room cannot shrink while nothing enters,
+  // so a held beat always has room.
+  inr_skid #(
+      .T(port_beat_t)
+  ) u_port (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(port_take),
+      .o_ready(port_ready),
+      .i_data (port_beat),
+      .o_valid(intake_valid),
+      .i_ready(intake_ready),
+      .o_data (intake)
+  );
+
+  // Frees seen while the beat was held reach it through the generation check
+  always_comb begin
+    enter      = intake.op;
+    enter.kill = freed(intake.op, free_valid_r, free_r);
   end
 
   // A free presented last cycle is already the current generation
@@ -193,8 +226,7 @@ module inr_bank
   assign buffer_release_index = stage_r[AGE_CORRECT].buffer_index;
 
   // The lowest free entry is found twice, with and without the entry taken
-  // this cycle, so that the port handshake only picks one of the two. The
-  // read-back valid reaches the handshake late from the egress arbiter.
+  // this cycle, so that the late port handshake only picks one of the two
   always_comb begin
     buffer_back = '0;
     if (buffer_release) buffer_back[buffer_release_index] = 1'b1;
@@ -212,8 +244,8 @@ module inr_bank
     end
   end
 
-  assign buffer_free_nxt = beat_take ? buffer_open_taken : buffer_open;
-  assign alloc_index_nxt = beat_take ? alloc_take : alloc_keep;
+  assign buffer_free_nxt = port_take ? buffer_open_taken : buffer_open;
+  assign alloc_index_nxt = port_take ? alloc_take : alloc_keep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,7 +265,7 @@ module inr_bank
       .i_rd_en  (buffer_release),
       .i_rd_addr(buffer_release_index[BUFFER_ADDR_W-1:0]),
       .o_rd_data(buffer_data),
-      .i_wr_en  (beat_take),
+      .i_wr_en  (port_take),
       .i_wr_addr(alloc_index_r[BUFFER_ADDR_W-1:0]),
       .i_wr_data(i_beat.data)
   );
@@ -263,11 +295,11 @@ module inr_bank
       .i_rst_n       (i_rst_n),
       .i_enter_valid (beat_take),
       .i_enter       (enter),
-      .i_enter_empty (!i_beat.meta.strb),
+      .i_enter_empty (intake.empty),
       .o_room        (room),
       .o_cmp_slot    (cmp_slot),
       .i_cmp_gen     (cmp_gen),
-      .i_port_valid  (i_beat_valid && i_rst_n),
+      .i_port_valid  (intake_valid && i_rst_n),
       .i_rd_valid    (i_rd_valid && i_rst_n),
       .o_rd_ready    (collide_rd_ready),
       .i_rd          (rd_op),
@@ -785,7 +817,9 @@ module inr_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_take |-> ##RSP_LATENCY o_rsp_valid);
   a_buffer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_take |-> buffer_free_r[alloc_index_r]);
+      port_take |-> buffer_free_r[alloc_index_r]);
+  a_held_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !port_ready |-> room);
   a_alu_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alu_valid == stage_valid_r[AGE_ALU_OUT]);
@@ -820,7 +854,7 @@ module inr_bank
       o_poison_valid |-> event_slot_r == write_op.slot && event_gen_r == write_op.gen);
   a_buffer_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      buffer_release && beat_take |-> buffer_release_index != alloc_index_r);
+      buffer_release && port_take |-> buffer_release_index != alloc_index_r);
   a_bypass_merge_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_bypass && !stage_r[AGE_ISSUE].read_back && !stage_r[AGE_ISSUE].kill |-> write_scrub);

@@ -133,6 +133,12 @@ package inr_bank_pkg;
     word_meta_t    meta;
   } bank_op_t;
 
+  // Beat held at the port while a read-back takes the entry cycle
+  typedef struct packed {
+    bank_op_t op;
+    logic     empty;
+  } port_beat_t;
+
   // The helpers below read a few fields of the record
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WORD_ADDR_W-1:0] word_addr(input bank_op_t op);

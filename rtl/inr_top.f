@@ -19,6 +19,7 @@ inr_secded_enc.sv
 inr_secded_dec.sv
 inr_bank_word_enc.sv
 inr_bank_word_dec.sv
+inr_skid.sv
 inr_bank_collide.sv
 inr_bank.sv
 inr_fifo.sv

@@ -122,6 +122,7 @@ class BankEnv:
         self.free_schedule = {}
         self.rd_open = deque()
         self.accept_cycles = []
+        self.held = deque()
         self.rd_cycles = []
         self.poison_seen = []
         self.counts = {"corrected": 0, "uncorrectable": 0, "stale": 0}
@@ -132,7 +133,7 @@ class BankEnv:
         self.poison_data_checks = 0
         self.ready_low_cycles = 0
         self.rd_offered_cycles = 0
-        self.rd_taken_with_beat = 0
+        self.rd_taken_with_entry = 0
         self.in_reset = False
         self.final_data = {}
         self.final_cycles = {}
@@ -222,6 +223,7 @@ class BankEnv:
                 self.current_beat = None
                 self.current_rd = None
                 self.rd_open.clear()
+                self.held.clear()
                 self.free_request = None
             dut.i_rst_n.value = 0
             self.reset_left -= 1
@@ -279,16 +281,25 @@ class BankEnv:
             self.ready_low_cycles += 1
         if rd_valid:
             self.rd_offered_cycles += 1
-        if rd_valid and rd_ready and beat_ready:
-            self.rd_taken_with_beat += 1
+        if rd_valid and rd_ready and value(dut.u_bank.intake_ready):
+            self.rd_taken_with_entry += 1
 
         if beat_valid and beat_ready:
             beat = self.current_beat
             self.current_beat = None
             self.model.accept(beat, self.cycle)
             self.accept_cycles.append(self.cycle)
+            self.held.append(beat)
             if self.on_accept:
                 self.on_accept(beat, self.cycle)
+
+        # Beats enter the pipeline in port order, at once or from the port
+        # register after a read-back
+        if value(dut.u_bank.beat_take):
+            if self.held:
+                self.held.popleft()["entered"] = self.cycle
+            else:
+                self.fail(f"cycle {self.cycle}: a beat entered that the port never took")
 
         if rd_valid and rd_ready:
             request = self.current_rd
@@ -412,6 +423,8 @@ class BankEnv:
                       f"expected {self.model.poison_events}")
         if self.rd_open:
             self.fail(f"{len(self.rd_open)} read-backs never answered")
+        if self.held:
+            self.fail(f"{len(self.held)} beats taken at the port never entered the pipeline")
         assert not self.failures, f"{len(self.failures)} mismatches, first: {self.failures[0]}"
         return missing_optional
 
@@ -943,12 +956,14 @@ async def test_read_back_priority(dut):
             env.read(slot, rng.choice(words_of(slot)), tag=rng.getrandbits(3))
     await env.drain()
     env.finish()
-    assert env.rd_taken_with_beat == 0, "a beat was taken in a cycle that took a read-back"
+    assert env.rd_taken_with_entry == 0, \
+        "the pipeline entry was ready in a cycle that took a read-back"
     dut._log.info(f"{env.rsp_checks} read-backs against {len(env.accept_cycles)} beats")
 
 
-# A ready collision-queue entry, or a beat at the port with room, gives way
-# for at most four cycles in a row, and ready entries are taken round robin
+# A ready collision-queue entry, or a beat with room at the pipeline entry,
+# gives way for at most four cycles in a row, and ready entries are taken
+# round robin. The merge bound counts from the pipeline entry.
 YIELD_LIMIT = 4
 QUEUE_ENTRIES = 16
 LONE_MERGE_BOUND = EVENT_LATENCY + QUEUE_ENTRIES * (YIELD_LIMIT + 1)
@@ -1006,17 +1021,22 @@ async def test_merges_behind_read_backs(dut):
     assert taken * (YIELD_LIMIT + 1) >= window * YIELD_LIMIT - YIELD_LIMIT, \
         f"read-backs taken in {taken} of {window} cycles"
     latencies = []
+    held_cycles = []
     for item in lone:
         key = (item["slot"], item["beat"])
         assert "accepted" in item, f"beat {key} never taken while read-backs were offered"
         port_wait = item["accepted"] - item["offered"]
         assert port_wait <= YIELD_LIMIT, f"beat {key} refused for {port_wait} cycles"
+        held = item["entered"] - item["accepted"]
+        assert held <= YIELD_LIMIT, f"beat {key} held at the port for {held} cycles"
+        held_cycles.append(held)
         assert key in env.final_cycles, f"merge {key} not done {window} cycles into the stream"
-        latency = env.final_cycles[key][0] - item["accepted"]
+        latency = env.final_cycles[key][0] - item["entered"]
         assert latency <= LONE_MERGE_BOUND, \
             f"merge {key} took {latency} cycles, bound {LONE_MERGE_BOUND}"
         latencies.append(latency)
     assert max(latencies) > EVENT_LATENCY, "no merge waited in the collision queue"
+    assert max(held_cycles) > 0, "no beat waited in the port register"
 
     # Several children per word, interleaved, so that merges also wait in
     # the queue behind earlier merges of their word
@@ -1050,7 +1070,8 @@ async def test_merges_behind_read_backs(dut):
     env.finish()
     dut._log.info(
         f"lone merges: {len(lone)} in {window} cycles, latency {min(latencies)} to "
-        f"{max(latencies)} (bound {LONE_MERGE_BOUND}), read-backs taken in {taken} cycles; "
+        f"{max(latencies)} (bound {LONE_MERGE_BOUND}), held at the port up to "
+        f"{max(held_cycles)} cycles, read-backs taken in {taken} cycles; "
         f"chained: {count} merges into {len(chain_keys)} words in {chain_window} cycles; "
         f"{env.rsp_checks} read-backs checked"
     )

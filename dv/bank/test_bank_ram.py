@@ -235,19 +235,22 @@ async def test_merge_behind_scrub(dut):
         env.flip(slot, beat, *bits)
         env.model.inject(slot, beat, kind)
 
+        # A beat taken with the read-back waits a cycle in the port register,
+        # so the merge is timed from its entry into the pipeline
         env.read(slot, beat, tag=3, gap=read_gap)
-        env.send(make_beat(slot, index & 0xF, beat, OP_SUM, 0, exact_lanes(rng), 2, gap=beat_gap))
+        item = make_beat(slot, index & 0xF, beat, OP_SUM, 0, exact_lanes(rng), 2, gap=beat_gap)
+        env.send(item)
         await env.drain(extra=20)
-        cases.append((beat, env.rd_cycles[-1], env.accept_cycles[-1]))
+        cases.append((beat, env.rd_cycles[-1], item["entered"]))
         env.read(slot, beat, tag=4)
         await env.drain(extra=20)
 
     env.finish()
     offsets = []
-    for beat, taken, accepted in cases:
-        offset = (accepted + MERGE_ISSUE) - (taken + READ_ISSUE)
+    for beat, taken, entered in cases:
+        offset = (entered + MERGE_ISSUE) - (taken + READ_ISSUE)
         assert 0 < offset < WRITE_AGE, f"word {beat}: merge issued {offset} cycles after the read-back"
-        assert accepted + MERGE_ISSUE in monitor.yields, \
+        assert entered + MERGE_ISSUE in monitor.yields, \
             f"word {beat}: the read-back {offset} cycles ahead did not leave its error to the merge"
         offsets.append(offset)
     assert not monitor.hits, f"bypass in cycles {monitor.hits}"

@@ -26,7 +26,7 @@ abc bmc3
 # The harness names signals inside the bank, so the bank and the harness are
 # elaborated together. SYNTHESIS leaves out the bank's own assertions, whose
 # implications read_slang rejects.
-read_slang -D SYNTHESIS -G NUM_SLOTS=2 -G QUEUE_DEPTH=2 --top inr_bank_formal inr_pkg.sv inr_bank_pkg.sv inr_ram_1r1w.sv inr_secded_enc.sv inr_secded_dec.sv inr_bank_word_enc.sv inr_bank_word_dec.sv inr_bank_collide.sv inr_bank.sv inr_formal_reset.sv inr_bank_formal.sv
+read_slang -D SYNTHESIS -G NUM_SLOTS=2 -G QUEUE_DEPTH=2 --top inr_bank_formal inr_pkg.sv inr_bank_pkg.sv inr_ram_1r1w.sv inr_skid.sv inr_secded_enc.sv inr_secded_dec.sv inr_bank_word_enc.sv inr_bank_word_dec.sv inr_bank_collide.sv inr_bank.sv inr_formal_reset.sv inr_bank_formal.sv
 prep -top inr_bank_formal
 # The RAM model's undefined read data must stay free, so it is driven before
 # the undefined bits below are folded away
@@ -42,6 +42,7 @@ opt_expr -mux_undef
 ../../rtl/inr_pkg.sv
 ../../rtl/inr_bank_pkg.sv
 inr_ram_1r1w.sv
+../../rtl/inr_skid.sv
 ../../rtl/inr_secded_enc.sv
 ../../rtl/inr_secded_dec.sv
 ../../rtl/inr_bank_word_enc.sv

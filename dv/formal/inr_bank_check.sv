@@ -15,7 +15,7 @@ module inr_bank_check
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic       beat_take,
+    input logic       port_take,
     input beat_t      i_beat,
     input logic       i_free_valid,
     input slot_free_t i_free,
@@ -32,6 +32,8 @@ module inr_bank_check
     input logic  [WORD_INDEX_W-1:0] ram_wr_index,
     input word_t                    ram_wr_data,
 
+    input logic                       held_valid,
+    input bank_op_t                   held_op,
     input logic                       cmp_valid,
     input bank_op_t                   cmp_op,
     input logic                       pri_valid,
@@ -98,8 +100,8 @@ module inr_bank_check
         stored_r[word]   <= '0;
       end
     end else begin
-      if (beat_take && !beat_sum) checked_r[beat_index] <= 1'b0;
-      if (beat_take && beat_sum && i_beat.meta.strb && i_beat.meta.gen == '0) begin
+      if (port_take && !beat_sum) checked_r[beat_index] <= 1'b0;
+      if (port_take && beat_sum && i_beat.meta.strb && i_beat.meta.gen == '0) begin
         for (int lane = 0; lane < LANES; lane++) begin
           expected_r[beat_index][lane] <= expected_r[beat_index][lane] + i_beat.data[lane];
         end
@@ -136,7 +138,8 @@ module inr_bank_check
   logic busy;
 
   always_comb begin
-    busy = (cmp_valid && on_word(cmp_op, written_index_r)) ||
+    busy = (held_valid && on_word(held_op, written_index_r)) ||
+        (cmp_valid && on_word(cmp_op, written_index_r)) ||
         (pri_valid && on_word(pri_op, written_index_r));
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (queue_valid[entry] && on_word(queue_op[entry], written_index_r)) busy = 1'b1;
@@ -181,7 +184,7 @@ bind inr_bank inr_bank_check #(
 ) u_bank_check (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .beat_take         (beat_take),
+    .port_take         (port_take),
     .i_beat            (i_beat),
     .i_free_valid      (i_free_valid),
     .i_free            (i_free),
@@ -195,6 +198,8 @@ bind inr_bank inr_bank_check #(
     .ram_wr_en         (ram_wr_en),
     .ram_wr_index      (ram_wr_index),
     .ram_wr_data       (ram_wr_data),
+    .held_valid        (!port_ready),
+    .held_op           (intake.op),
     .cmp_valid         (u_collide.cmp_valid_r),
     .cmp_op            (u_collide.cmp_r),
     .pri_valid         (u_collide.pri_valid_r),

@@ -239,7 +239,8 @@ module inr_bank_formal
   logic busy;
 
   always_comb begin
-    busy = (u_bank.u_collide.cmp_valid_r && tracked(u_bank.u_collide.cmp_r)) ||
+    busy = (!u_bank.port_ready && tracked(u_bank.intake.op)) ||
+        (u_bank.u_collide.cmp_valid_r && tracked(u_bank.u_collide.cmp_r)) ||
         (u_bank.u_collide.pri_valid_r && tracked(u_bank.u_collide.pri_r));
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (u_bank.u_collide.queue_valid_r[entry] && tracked(
