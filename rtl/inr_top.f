@@ -23,7 +23,6 @@ inr_skid.sv
 inr_bank_collide.sv
 inr_bank.sv
 inr_fifo.sv
-inr_skid.sv
 inr_select_reg.sv
 inr_shift_queue.sv
 inr_widen.sv
