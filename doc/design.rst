@@ -38,12 +38,12 @@ than one cycle keeps it in a register. Flop FIFOs are instances of
 ``inr_fifo``, except the fault queue, which takes a push into a full queue in
 the cycle of a pop, the send-done queue, which takes two pushes in one cycle,
 and the egress output queue (``inr_shift_queue``). The event pipeline's
-sources enter through one-entry skid buffers (``inr_skid``), and the fault
-unit's ingress records through two-entry buffers of its own, so that no ready
-of those units follows a valid of the same cycle. Types shared by units are
-in ``inr_pkg``. Each unit that needs types of its own has a package beside it
-(``inr_alu_pkg``, ``inr_bank_pkg``, ``inr_ingress_pkg``, ``inr_egress_pkg``,
-``inr_pipe_pkg``, ``inr_retx_pkg``, ``inr_track_pkg``).
+sources and a bank's held beat wait in one-entry skid buffers (``inr_skid``),
+and the fault unit's ingress records in two-entry buffers of its own, so that
+no ready of those units follows a valid of the same cycle. Types shared by
+units are in ``inr_pkg``. Each unit that needs types of its own has a package
+beside it (``inr_alu_pkg``, ``inr_bank_pkg``, ``inr_ingress_pkg``,
+``inr_egress_pkg``, ``inr_pipe_pkg``, ``inr_retx_pkg``, ``inr_track_pkg``).
 
 Element Stream
 ==============
