@@ -282,35 +282,33 @@ were added, which no other unit contains.
 |---|---|---|---|---|---|---|---|
 | inr_csr | full | 3,491 | 0 | +352.7 ps | +288.6 ps | +81.7 ps | `i_rst_n` to `o_rvalid` |
 | inr_fault | full | 26,465 | 0 | +292.1 ps | +266.1 ps | +90.3 ps | queue head pointer to `o_head` |
-| inr_ctx | full | 10,458 | 32 | -479.5 ps | -541.8 ps | +38.5 ps | `i_hdr_valid` to `o_hdr_ready`, input to output |
-| inr_slot | full | 38,682 | 12 | -402.0 ps | -451.0 ps | +69.6 ps | `i_trunc_valid` to `o_trunc_ready`, input to output |
+| inr_ctx | full | 12,614 | 32 | -221.8 ps | +235.7 ps | +69.6 ps | `i_ctrl_free` to the abort room register |
+| inr_slot | full | 38,942 | 12 | +259.3 ps | +203.5 ps | +69.6 ps | `i_dec_valid` to the return RAM |
 | inr_track | full | 27,025 | 8 | +39.0 ps | +9.4 ps | +69.6 ps | register to `o_count` |
 | inr_retx | full | 29,171 | 20 | +545.0 ps | +538.9 ps | +69.6 ps | `i_timer_ready` to the group wheel |
 | inr_ingress_parse | full | 20,191 | 0 | +426.7 ps | +338.1 ps | +100.5 ps | `i_tvalid` to the ready register |
 | inr_ingress_align | full | 20,869 | 46 | +68.5 ps | +334.7 ps | +60.9 ps | register to `o_head_meta` |
-| inr_ingress_release | full | 41,860 | 0 | -287.2 ps | -345.5 ps | +38.2 ps | `i_head_valid` to `o_desc_free`, input to output |
+| inr_ingress_release | full | 41,545 | 0 | +284.8 ps | +283.6 ps | +61.7 ps | read pointer to `o_read` |
 | inr_xbar | QUEUE_DEPTH 1 | 95,342 | 0 | +505.4 ps | +448.9 ps | +100.4 ps | register to `o_bank_beat` |
-| inr_bank | NUM_SLOTS 64 | 54,733 | 99 | -203.6 ps | -197.8 ps | +37.0 ps | `i_rd_valid` to `o_beat_ready`, input to output |
-| inr_alu | NUM_LANES 4 | 14,652 | 0 | +127.8 ps | +54.9 ps | +69.6 ps | `i_data` to a lane's early result |
-| inr_egress_window | WINDOW_BEATS 4 | 37,180 | 0 | -395.1 ps | -456.6 ps | +54.5 ps | `i_next` to `o_head_data`, input to output |
+| inr_bank | NUM_SLOTS 64 | 53,589 | 99 | +209.5 ps | +151.5 ps | +37.0 ps | `i_rst_n` to `o_rd_ready` |
+| inr_alu | NUM_LANES 4 | 15,220 | 0 | +152.2 ps | +102.9 ps | +69.6 ps | `i_acc` to a lane's early result |
+| inr_egress_window | WINDOW_BEATS 4 | 32,238 | 0 | +343.6 ps | +228.3 ps | +36.7 ps | back-off count to `o_rd_beat` |
 | inr_egress_pack | full | 34,788 | 0 | +173.1 ps | +50.7 ps | +69.6 ps | register to `o_beat` |
 | inr_egress_ctx | full | 2,335 | 0 | +386.0 ps | +359.6 ps | +93.9 ps | state register to `o_probe_valid` |
 | inr_egress_pending | full | 2,264 | 15 | +524.0 ps | +309.0 ps | +37.0 ps | `o_head_valid` register to `o_count` |
 | inr_egress_done_queue | full | 5,207 | 0 | +431.8 ps | +265.0 ps | +82.5 ps | read pointer to `o_data` |
 
-Five units have combinational paths from data inputs to outputs, all of them
-a ready or read decision taken from a valid or request of the same cycle:
-inr_ctx (the event pipeline's choice among headers, commands, timer events,
-send-done reports and slot events, up to 541.8 ps), inr_slot (the choice
-among truncation events, 451.0 ps), inr_ingress_release (`o_desc_free`,
-`o_pop` and `o_read` from the queue head, 345.5 ps), inr_egress_window (the
-next-beat and read-back choices, 456.6 ps) and inr_bank (`i_rd_valid` to
-`o_beat_ready`, 197.8 ps, and the ALU result forwarded to `o_alu_acc`, 52.1
-ps). inr_fault had the same kind of path until its ingress buffers were
-added. The hold figures are those of the slow corner alone, and at the fast
-corner the padding left small negative hold in inr_ingress_align,
-inr_ingress_release, inr_egress_done_queue and inr_bank, which clock tree
-synthesis pads again in a layout.
+Every unit passes. No output follows a data input of the same unit in the same
+cycle: the unit holds such an input in a skid buffer whose ready is a flop
+(the event pipeline's sources in inr_ctx, the bank's beat port), decides a
+cycle ahead (inr_slot's truncation grant), keeps a registered copy of its
+neighbour's state (inr_ingress_release's queue level and end flags,
+inr_egress_window's head, known bits and back-off), or leaves the multiplexer
+to the unit that holds the data (the ALU forward, chosen in inr_alu). The hold
+figures are those of the slow corner alone. At the fast corner the padding
+left small negative hold in inr_ingress_align and inr_egress_done_queue, which
+clock tree synthesis pads again in a layout, and the fast corner of the other
+units was not read.
 
 `make pnr` takes each unit through the OpenROAD flow from the one
 `syn/config.mk` and `syn/constraint.sdc`, and `make layout-table UNITS=...`
