@@ -1299,11 +1299,12 @@ Header and length checks           top::test_header_errors, top::test_length_err
                                    ingress::test_header_errors, ingress::test_crc_every_bit,
                                    pipe::test_header_checks
 Truncation and excess bytes        top::test_truncated_and_overlength,
+                                   top::test_truncations_end_together,
                                    ingress::test_truncation_and_overlength,
                                    bank::test_truncated_words
 Collisions on one word             top::test_same_beat_from_two_ingresses, bank::test_hazard_stress,
                                    bank::test_lockstep_rate
-Merges behind read-backs           bank::test_merges_behind_read_backs
+Merges behind read-backs           bank::test_merges_behind_read_backs, top::test_replays_meet_merges
 Window, states and duplicates      top::test_window_edges, top::test_sequence_wraparound,
                                    top::test_duplicates, top::test_wrong_direction_every_state,
                                    pipe::test_contribution_in_every_state,
@@ -1322,7 +1323,9 @@ Requests meeting in one cycle      top::test_headers_meet_in_one_cycle,
                                    top::test_resend_after_partial,
                                    top::test_abort_after_poisoned_send,
                                    pipe::test_timer_meets_command,
-                                   pipe::test_deadline_waits_for_command
+                                   pipe::test_deadline_waits_for_command,
+                                   top::test_header_wait_ingresses_full,
+                                   top::test_every_source_at_once
 Slot release and allocation        top::test_release_meets_allocation, top::test_slot_return_offset,
                                    pipe::test_alloc_meets_release, pipe::test_alloc_boundary
 Events on a reused slot            top::test_truncation_meets_reallocation,
@@ -1356,7 +1359,7 @@ Registers and timer rule           top::test_registers, top::test_retention_rule
 Register header                    csr::test_register_header, csr::test_register_header_fields,
                                    csr::test_register_header_codes
 Egress back-pressure               top::test_egress_backpressure, top::test_abort_behind_stalled_sends,
-                                   egress::test_done_backpressure
+                                   top::test_every_source_at_once, egress::test_done_backpressure
 Reset                              top::test_reset_mid_traffic, top::test_access_after_reset,
                                    top::test_reset_with_responses_held,
                                    csr::test_reset_with_responses_held,
