@@ -890,6 +890,12 @@ and a timer packet could wait as long as the flood lasted. Credits
 count the output beats that the beats in flight will push, so the four-entry
 output queue sustains one slot beat per cycle.
 
+The packing item and the source of each window quarter are registered a cycle
+ahead, from the values that the beat select and narrowing registers will take,
+so an output beat leaves the packing through one AND-OR of registers. The
+sources of the four output quarters are kept in four copies, each of which
+drives a 64-bit slice of every quarter.
+
 The output queue is a shift queue (``inr_shift_queue``) whose entry 0 drives
 the port. A pop moves every entry down by one, and each entry is an
 ``inr_select_reg`` that takes the entry above it, the new beat or its own

@@ -43,6 +43,9 @@ module inr_egress_pack
   localparam int QUARTER_W = AXIS_DATA_W / QUARTERS;
   localparam int PAYLOAD_W = ELEM_COUNT_W + 2;
 
+  localparam int SELECT_COPIES = 4;
+  localparam int SLICE_W = QUARTER_W / SELECT_COPIES;
+
   typedef struct packed {
     token_e               token;
     logic                 last;
@@ -52,10 +55,56 @@ module inr_egress_pack
     logic [CTX_SEL_W-1:0] sel;
   } item_t;
 
+  // One-hot source of a window quarter, none for a zero quarter
+  typedef struct packed {
+    logic                header;
+    logic                held;
+    logic [QUARTERS-1:0] wide;
+    logic [1:0]          narrow16;
+    logic                narrow8;
+  } source_t;
+
+  typedef source_t [2*QUARTERS-1:0] window_source_t;
+
+  // Each item places its slot beat at its quarter, after the quarters already
+  // held, and an item that completes an output beat pushes it. Quarters past
+  // the output beat are held for the next one.
+  function automatic window_source_t window_sources(input token_e token, input logic [1:0] start,
+                                                    input logic narrow, input logic [2:0] size);
+    logic [2:0] span;
+
+    unique case (token)
+      TOKEN_FIRST, TOKEN_MID: span = narrow ? 3'd1 << size : 3'd4;
+      default:                span = '0;
+    endcase
+
+    window_sources = '0;
+    for (int quarter = 0; quarter < 2 * QUARTERS; quarter++) begin
+      for (int position = 0; position < QUARTERS; position++) begin
+        if (token != TOKEN_CTRL && start == 2'(position)) begin
+          if (quarter < position) begin
+            if (token != TOKEN_FIRST) window_sources[quarter].held = 1'b1;
+            else if (quarter == 0) window_sources[quarter].header = 1'b1;
+          end else if (quarter - position < QUARTERS && quarter - position < int'(span)) begin
+            if (!narrow) window_sources[quarter].wide[quarter-position] = 1'b1;
+            else if (size == 3'd1 && quarter - position < 2)
+              window_sources[quarter].narrow16[quarter-position] = 1'b1;
+            else if (size != 3'd1 && quarter == position) window_sources[quarter].narrow8 = 1'b1;
+          end
+        end
+      end
+    end
+
+    if (token == TOKEN_CTRL) window_sources[0].header = 1'b1;
+  endfunction
+
   // ============================================================================
   // S1: beat select
   // ============================================================================
 
+  logic                          s1_valid_nxt;
+  logic                          s1_narrow_nxt;
+  item_t                         s1_item_nxt;
   logic                          s1_valid_r;
   token_e                        s1_token_r;
   logic      [    CTX_SEL_W-1:0] s1_sel_r;
@@ -81,23 +130,35 @@ module inr_egress_pack
   assign act_bytes = PAYLOAD_W'(i_elem_count) << i_size;
   assign act_last_byte = KEEP_IDX_W'(act_bytes + (HDR_BYTES - 1));
 
+  assign s1_valid_nxt = i_data_issue || i_flush_issue || i_ctrl_issue;
+  assign s1_narrow_nxt = !i_ctrl_issue && act_narrow;
+
+  always_comb begin
+    s1_item_nxt.last    = i_last_issue || i_ctrl_issue;
+    s1_item_nxt.poison  = (i_data_issue && i_head_poison) || (i_last_issue && i_stale);
+    s1_item_nxt.emit    = !i_data_issue || i_emit;
+    s1_item_nxt.quarter = i_quarter;
+    s1_item_nxt.sel     = i_sel;
+    if (i_ctrl_issue) s1_item_nxt.token = TOKEN_CTRL;
+    else if (i_flush_issue) s1_item_nxt.token = TOKEN_FLUSH;
+    else if (i_first) s1_item_nxt.token = TOKEN_FIRST;
+    else s1_item_nxt.token = TOKEN_MID;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
-    else s1_valid_r <= i_data_issue || i_flush_issue || i_ctrl_issue;
+    else s1_valid_r <= s1_valid_nxt;
   end
 
   // The item fields are read only with s1_valid_r, so they load in every cycle
   always_ff @(posedge i_clk) begin
-    s1_last_r    <= i_last_issue || i_ctrl_issue;
-    s1_poison_r  <= (i_data_issue && i_head_poison) || (i_last_issue && i_stale);
-    s1_narrow_r  <= !i_ctrl_issue && act_narrow;
-    s1_emit_r    <= !i_data_issue || i_emit;
-    s1_quarter_r <= i_quarter;
-    s1_sel_r     <= i_sel;
-    if (i_ctrl_issue) s1_token_r <= TOKEN_CTRL;
-    else if (i_flush_issue) s1_token_r <= TOKEN_FLUSH;
-    else if (i_first) s1_token_r <= TOKEN_FIRST;
-    else s1_token_r <= TOKEN_MID;
+    s1_last_r    <= s1_item_nxt.last;
+    s1_poison_r  <= s1_item_nxt.poison;
+    s1_narrow_r  <= s1_narrow_nxt;
+    s1_emit_r    <= s1_item_nxt.emit;
+    s1_quarter_r <= s1_item_nxt.quarter;
+    s1_sel_r     <= s1_item_nxt.sel;
+    s1_token_r   <= s1_item_nxt.token;
   end
 
   // Packet fields, held for the whole packet
@@ -187,70 +248,97 @@ module inr_egress_pack
   // Packing
   // ============================================================================
 
-  // Each item places its slot beat at its quarter, after the quarters already
-  // held, and an item that completes an output beat pushes it. Quarters past
-  // the output beat are held for the next one.
-  item_t                                  pack_item;
-  logic                                   pack_valid;
-  logic                                   pack_narrow;
-  logic  [            2:0]                pack_span;
-  logic  [AXIS_DATA_W-1:0]                chunk;
-  logic  [ 2*QUARTERS-1:0][QUARTER_W-1:0] window;
-  logic  [   QUARTERS-1:0][QUARTER_W-1:0] base;
-  logic  [   QUARTERS-1:0][QUARTER_W-1:0] hold_r;
-  logic                                   hold_load;
-  logic                                   hold_upper;
-  logic                                   hold_lower;
-  logic                                   discard_r;
-  logic                                   discard;
+  // The item and the sources of each window quarter are registered a cycle
+  // ahead, from the values that the S1 and narrowing registers will take, to
+  // keep the decode off the path to o_beat. Each copy of the output quarters'
+  // sources drives one slice of every quarter, and the copies are marked keep
+  // because synthesis would merge them.
+  item_t                                             pack_item_nxt;
+  logic                                              pack_valid_nxt;
+  logic           [              2:0]                pack_size_nxt;
+  window_source_t                                    sources_nxt;
+  item_t                                             pack_item_r;
+  logic                                              pack_valid_r;
+  source_t        [     QUARTERS-1:0]                upper_sources_r;
+  source_t        [SELECT_COPIES-1:0][ QUARTERS-1:0] lower_sources_r;
+  window_source_t [SELECT_COPIES-1:0]                sources;
+  logic           [     QUARTERS-1:0][QUARTER_W-1:0] wide;
+  logic           [              1:0][QUARTER_W-1:0] narrow16;
+  logic           [    QUARTER_W-1:0]                narrow8;
+  logic           [    QUARTER_W-1:0]                header;
+  logic           [   2*QUARTERS-1:0][QUARTER_W-1:0] held;
+  logic           [   2*QUARTERS-1:0][QUARTER_W-1:0] window;
+  logic           [     QUARTERS-1:0][QUARTER_W-1:0] hold_r;
+  logic                                              hold_load;
+  logic                                              hold_upper;
+  logic                                              hold_lower;
+  logic                                              discard_r;
+  logic                                              discard;
 
-  assign pack_narrow = narrow_valid_r[1];
-  assign pack_valid = (s1_valid_r && !s1_narrow_r) || pack_narrow;
-  assign pack_item = pack_narrow ? narrow_item_r[1] : '{
-          s1_token_r,
-          s1_last_r,
-          s1_poison_r,
-          s1_emit_r,
-          s1_quarter_r,
-          s1_sel_r
-      };
+  assign pack_item_nxt = narrow_valid_r[0] ? narrow_item_r[0] : s1_item_nxt;
+  assign pack_valid_nxt = narrow_valid_r[0] || (s1_valid_nxt && !s1_narrow_nxt);
+  assign pack_size_nxt = pkt_start ? i_size : pkt_size_r;
+  assign sources_nxt = window_sources(
+      pack_item_nxt.token, pack_item_nxt.quarter, narrow_valid_r[0], pack_size_nxt
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pack_valid_r <= 1'b0;
+    else pack_valid_r <= pack_valid_nxt;
+  end
+
+  // The item and its sources are read only with pack_valid_r, so they load
+  // in every cycle
+  always_ff @(posedge i_clk) begin
+    pack_item_r     <= pack_item_nxt;
+    upper_sources_r <= sources_nxt[2*QUARTERS-1:QUARTERS];
+  end
+
+  for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_select_copy
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      lower_sources_r[copy] <= sources_nxt[QUARTERS-1:0];
+    end
+
+    assign sources[copy] = {upper_sources_r, lower_sources_r[copy]};
+  end
+
+  // Source data
+  assign wide   = s1_data_r;
+  assign header = pkt_hdr_r;
+  assign held   = (2 * AXIS_DATA_W)'(hold_r);
 
   always_comb begin
-    chunk = s1_data_r;
-    if (pack_narrow) begin
-      chunk = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (pkt_size_r == 3'd1) chunk[16*lane+:16] = narrow_data[lane][15:0];
-        else chunk[8*lane+:8] = narrow_data[lane][7:0];
-      end
+    for (int lane = 0; lane < LANES; lane++) begin
+      narrow16[lane/16][16*(lane%16)+:16] = narrow_data[lane][15:0];
+      narrow8[8*lane+:8]                  = narrow_data[lane][7:0];
     end
   end
 
+  // Window AND-OR, one slice per copy
   always_comb begin
-    unique case (pack_item.token)
-      TOKEN_FIRST, TOKEN_MID: pack_span = pack_narrow ? 3'd1 << pkt_size_r : 3'd4;
-      default:                pack_span = '0;
-    endcase
-  end
-
-  assign base = pack_item.token == TOKEN_FIRST ? (AXIS_DATA_W)'(pkt_hdr_r) : hold_r;
-
-  always_comb begin
-    window = '0;
     for (int quarter = 0; quarter < 2 * QUARTERS; quarter++) begin
-      for (int start = 0; start < QUARTERS; start++) begin
-        if (pack_item.quarter == 2'(start)) begin
-          if (quarter < start) window[quarter] = base[quarter];
-          else if (quarter - start < int'(pack_span))
-            window[quarter] = chunk[QUARTER_W*(quarter-start)+:QUARTER_W];
+      for (int copy = 0; copy < SELECT_COPIES; copy++) begin
+        window[quarter][SLICE_W*copy+:SLICE_W] =
+            {SLICE_W{sources[copy][quarter].header}} & header[SLICE_W*copy+:SLICE_W]
+            | {SLICE_W{sources[copy][quarter].held}} & held[quarter][SLICE_W*copy+:SLICE_W]
+            | {SLICE_W{sources[copy][quarter].narrow8}} & narrow8[SLICE_W*copy+:SLICE_W];
+        for (int part = 0; part < QUARTERS; part++) begin
+          window[quarter][SLICE_W*copy+:SLICE_W] |=
+              {SLICE_W{sources[copy][quarter].wide[part]}} & wide[part][SLICE_W*copy+:SLICE_W];
+        end
+        for (int part = 0; part < 2; part++) begin
+          window[quarter][SLICE_W*copy+:SLICE_W] |=
+              {SLICE_W{sources[copy][quarter].narrow16[part]}}
+              & narrow16[part][SLICE_W*copy+:SLICE_W];
         end
       end
     end
   end
 
-  assign hold_load  = pack_valid && pack_item.token inside {TOKEN_FIRST, TOKEN_MID};
-  assign hold_upper = hold_load && pack_item.emit;
-  assign hold_lower = hold_load && !pack_item.emit;
+  assign hold_load  = pack_valid_r && pack_item_r.token inside {TOKEN_FIRST, TOKEN_MID};
+  assign hold_upper = hold_load && pack_item_r.emit;
+  assign hold_lower = hold_load && !pack_item_r.emit;
 
   inr_select_reg #(
       .SOURCES(2),
@@ -263,29 +351,26 @@ module inr_egress_pack
       .o_data  (hold_r)
   );
 
-  assign discard = pack_item.poison || (pack_item.token != TOKEN_FIRST && discard_r);
+  assign discard = pack_item_r.poison || (pack_item_r.token != TOKEN_FIRST && discard_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) discard_r <= 1'b0;
-    else if (pack_valid) discard_r <= discard;
+    else if (pack_valid_r) discard_r <= discard;
   end
 
-  assign o_valid = pack_valid && pack_item.emit;
+  assign o_valid = pack_valid_r && pack_item_r.emit;
 
   always_comb begin
     o_beat           = '0;
     o_beat.tdata     = window[QUARTERS-1:0];
-    o_beat.tlast     = pack_item.last;
-    o_beat.last_byte = pack_item.last ? pkt_last_byte_r : '1;
+    o_beat.tlast     = pack_item_r.last;
+    o_beat.last_byte = pack_item_r.last ? pkt_last_byte_r : '1;
     o_beat.tuser     = pkt_tuser_r;
-    if (pack_item.token == TOKEN_CTRL) begin
-      o_beat.tdata     = (AXIS_DATA_W)'(pkt_hdr_r);
-      o_beat.last_byte = KEEP_IDX_W'(HDR_BYTES - 1);
-    end
-    if (pack_item.last && pack_item.token != TOKEN_CTRL) begin
+    if (pack_item_r.token == TOKEN_CTRL) o_beat.last_byte = KEEP_IDX_W'(HDR_BYTES - 1);
+    if (pack_item_r.last && pack_item_r.token != TOKEN_CTRL) begin
       o_beat.tuser[TUSER_DISCARD_BIT] = discard;
       o_beat.send_last                = 1'b1;
-      o_beat.send_sel                 = pack_item.sel;
+      o_beat.send_sel                 = pack_item_r.sel;
     end
   end
 
@@ -298,7 +383,7 @@ module inr_egress_pack
   logic pkt_open_r;
   logic pkt_close;
 
-  assign pkt_close = pack_valid && pack_item.last && pack_item.token != TOKEN_CTRL;
+  assign pkt_close = pack_valid_r && pack_item_r.last && pack_item_r.token != TOKEN_CTRL;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pkt_open_r <= 1'b0;
@@ -320,6 +405,36 @@ module inr_egress_pack
 
   a_narrow_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) narrow_valid_r[1] == narrow_out_valid);
+
+  // Registers loaded a cycle ahead against the stage that they stand for
+  item_t          pack_item_now;
+  window_source_t sources_now;
+
+  assign pack_item_now = narrow_valid_r[1] ? narrow_item_r[1] : '{
+          s1_token_r,
+          s1_last_r,
+          s1_poison_r,
+          s1_emit_r,
+          s1_quarter_r,
+          s1_sel_r
+      };
+  assign sources_now = window_sources(
+      pack_item_now.token, pack_item_now.quarter, narrow_valid_r[1], pkt_size_r
+  );
+
+  a_pack_valid_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pack_valid_r == ((s1_valid_r && !s1_narrow_r) || narrow_valid_r[1]));
+
+  a_pack_item_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pack_valid_r |-> pack_item_r == pack_item_now);
+
+  for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_sources_follow
+    a_sources_follow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pack_valid_r |-> sources[copy] == sources_now);
+  end
 `endif
 
 endmodule
