@@ -274,9 +274,10 @@ setup by the path's own delay.
 Each unit synthesized alone under these budgets gives the figures of the
 following table, before placement at WC with no wire load. Setup is given
 before and after the resizer's buffering and hold padding, and hold after
-padding. inr_fault, inr_csr and inr_egress_ctx were measured on this tree,
-and the other units on this tree before the fault unit's ingress buffers
-were added, which no other unit contains.
+padding. inr_ctx, inr_slot, inr_ingress_release, inr_egress_window,
+inr_egress_pack, inr_bank and inr_alu were measured on this tree, and the
+other units on earlier trees in which their own logic was the same as in this
+one.
 
 | Unit synthesized by `make synth UNIT=...` | Size | Cells | RAM macros | Setup before buffering | Setup | Hold | Worst path |
 |---|---|---|---|---|---|---|---|
@@ -293,7 +294,7 @@ were added, which no other unit contains.
 | inr_bank | NUM_SLOTS 64 | 53,589 | 99 | +209.5 ps | +151.5 ps | +37.0 ps | `i_rst_n` to `o_rd_ready` |
 | inr_alu | NUM_LANES 4 | 15,220 | 0 | +152.2 ps | +102.9 ps | +69.6 ps | `i_acc` to a lane's early result |
 | inr_egress_window | WINDOW_BEATS 4 | 32,238 | 0 | +343.6 ps | +228.3 ps | +36.7 ps | back-off count to `o_rd_beat` |
-| inr_egress_pack | full | 34,788 | 0 | +173.1 ps | +50.7 ps | +69.6 ps | register to `o_beat` |
+| inr_egress_pack | full | 34,377 | 0 | +477.7 ps | +341.0 ps | +69.6 ps | narrowing output register to `o_beat` |
 | inr_egress_ctx | full | 2,335 | 0 | +386.0 ps | +359.6 ps | +93.9 ps | state register to `o_probe_valid` |
 | inr_egress_pending | full | 2,264 | 15 | +524.0 ps | +309.0 ps | +37.0 ps | `o_head_valid` register to `o_count` |
 | inr_egress_done_queue | full | 5,207 | 0 | +431.8 ps | +265.0 ps | +82.5 ps | read pointer to `o_data` |
