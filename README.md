@@ -322,10 +322,11 @@ inr_ingress_release, and inr_egress as inr_egress_window (4 beats),
 inr_egress_pack, inr_egress_ctx, inr_egress_pending and inr_egress_done_queue.
 The logic around those submodules is not laid out: the ingress's header and
 fault queues (about 4,000 cells per ingress), and the egress port's and
-inr_egress's own logic (about 135,000 to 180,000 cells by a generic
-synthesis estimate). Every row below was laid out on this tree under the
-port budgets above, one unit at a time on eight threads, with only small
-builds beside it.
+inr_egress's own logic (about 135,000 to 180,000 cells by a generic synthesis
+estimate). Every row below was laid out under the port budgets above, on this
+tree or on an earlier one in which the unit's own logic was the same, on eight
+threads (inr_alu on four), one layout at a time except that inr_alu and
+inr_egress_pack began while another unit was being routed.
 
 | Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -334,32 +335,19 @@ builds beside it.
 | inr_fault | full | 24,512 | 3,625.0 | 41.0% | 0 | 0 | +54.5 ps | +91.6 ps | +382.2 ps | +12.8 ps | pass |
 | inr_egress_done_queue | full | 4,856 | 693.5 | 40.5% | 0 | 0 | +196.1 ps | +99.6 ps | +552.7 ps | +15.5 ps | pass |
 | inr_ingress_align | full | 25,072 | 7,766.2 | 27.2% | 0 | 0 | +124.4 ps | +67.3 ps | +445.0 ps | +20.0 ps | pass |
-| inr_alu | NUM_LANES 4 | 14,384 | 2,009.3 | 42.6% | 0 | 0 | +54.3 ps | +61.6 ps | +491.7 ps | +19.6 ps | pass |
+| inr_alu | NUM_LANES 4 | 14,784 | 2,035.6 | 42.2% | 0 | 0 | +36.0 ps | +57.9 ps | +490.5 ps | +16.2 ps | pass |
 | inr_ingress_parse | full | 23,846 | 3,251.5 | 49.5% | 0 | 0 | +206.5 ps | +100.4 ps | +517.5 ps | +14.4 ps | pass |
-
-The units that are not in that table were last laid out under the earlier
-port budgets, at commit 90bea58 or on trees whose units' logic was the same,
-with an input and output maximum delay of 30% of the period and a minimum
-delay of +5% at inputs and outputs alike. Those budgets do not compose across
-a boundary, so the rows of the following table do not sign off any unit's
-boundaries, and they are kept as the best layouts of those units until each
-is laid out under the present budgets.
-
-| Unit laid out under the earlier port budgets | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| inr_ctx | full | 12,498 | 10,500.7 | 26.1% | 0 | 0 | +129.0 ps | +49.9 ps | +420.3 ps | +18.9 ps | pass |
-| inr_track | full | 25,330 | 5,685.3 | 41.5% | 0 | 0 | +43.3 ps | +53.4 ps | +679.9 ps | +19.3 ps | pass |
-| inr_egress_pending | full | 3,559 | 4,551.2 | 25.8% | 0 | 0 | +676.8 ps | +54.1 ps | +940.6 ps | +3.0 ps | pass |
-| inr_retx | full | 28,624 | 9,268.8 | 25.6% | 0 | 0 | +407.4 ps | +74.0 ps | +809.0 ps | +20.7 ps | pass |
-| inr_ingress_release | full | 35,963 | 5,142.9 | 41.9% | 0 | 0 | +288.6 ps | +89.9 ps | +532.0 ps | +40.1 ps | pass |
-| inr_egress_pack | full | 33,261 | 4,387.7 | 42.3% | 0 | 0 | +50.1 ps | +59.8 ps | +649.5 ps | +26.0 ps | pass |
-| inr_egress_window | WINDOW_BEATS 4 | 39,349 | 4,577.3 | 29.6% | 0 | 0 | +27.2 ps | +75.8 ps | +329.0 ps | +50.8 ps | pass |
-| inr_slot | full | 34,162 | 7,861.1 | 25.6% | 0 | 0 | +121.2 ps | +44.4 ps | +503.1 ps | +21.7 ps | pass |
+| inr_track | full | 27,237 | 5,829.4 | 42.6% | 0 | 0 | +28.7 ps | +58.0 ps | +441.4 ps | +3.6 ps | pass |
+| inr_retx | full | 28,804 | 9,278.3 | 25.6% | 0 | 0 | +95.2 ps | +79.5 ps | +478.1 ps | +15.1 ps | pass |
+| inr_egress_pending | full | 4,162 | 4,596.6 | 26.0% | 0 | 0 | +385.1 ps | +69.4 ps | +595.3 ps | +8.9 ps | pass |
+| inr_ingress_release | full | 38,996 | 5,349.7 | 44.0% | 0 | 0 | +30.2 ps | +80.0 ps | +455.4 ps | +15.0 ps | pass |
+| inr_ctx | full | 15,339 | 10,887.8 | 26.2% | 0 | 0 | +51.1 ps | +55.9 ps | +460.9 ps | +4.2 ps | pass |
+| inr_slot | full | 36,172 | 8,037.5 | 26.1% | 0 | 0 | +46.7 ps | +51.9 ps | +459.2 ps | +4.0 ps | pass |
 
 inr_ctx, inr_slot, inr_retx, inr_ingress_align and inr_egress_pending are laid
 out at 25% utilization with the bank's 6 by 4 um macro halos and routing up to
 M9, because macros take most of their area, and inr_egress_window at 25%
-because it has few cells for its 9,458 port bits.
+because it has few cells for its port bits.
 
 ## Known issues
 
@@ -370,7 +358,7 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout | Under the port budgets of this tree, inr_csr, inr_egress_ctx, inr_fault, inr_egress_done_queue, inr_ingress_align, inr_alu and inr_ingress_parse are laid out (layout table). inr_ctx, inr_slot, inr_ingress_release, inr_egress_window and inr_bank (64 slots) are not, because they miss setup before placement by 541.8, 451.0, 345.5, 456.6 and 197.8 ps on combinational paths from data inputs to ready or read outputs, which the budgets give no time (`make synth UNIT=...`, unit synthesis table), so their boundaries are not signed off. Closing them needs a register on each of those outputs or budgets per boundary taken from the full design's timing. inr_track, inr_retx, inr_egress_pack and inr_egress_pending pass before placement, inr_track and inr_egress_pack by only 9.4 and 50.7 ps, and are not yet laid out under these budgets. Every unit that is not laid out under them keeps its last layout under the earlier budgets (second layout table), which does not sign off its boundaries. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On this tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout | inr_xbar and inr_bank at 64 slots are not laid out under the port budgets of this tree, so their boundaries are not signed off. Both pass unit synthesis under these budgets (unit synthesis table), and both ran out of the machine's memory in detailed routing under the earlier budgets. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On the previous release's tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align, inr_ingress_release, inr_egress_done_queue and inr_bank was still negative after padding, which the layout pads again at clock tree synthesis |
 | Clock skew between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted, and no layout of the assembled design measures it |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
