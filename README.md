@@ -170,7 +170,7 @@ table.
 | Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
 | Layout | `make pnr UNIT=...` | Under the port budgets of this tree, inr_csr, inr_egress_ctx, inr_fault, inr_egress_done_queue, inr_ingress_align, inr_alu and inr_ingress_parse are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_ctx, inr_slot, inr_ingress_release, inr_egress_window and inr_bank at 64 slots miss setup before placement on combinational paths from data inputs to outputs, and inr_track, inr_retx, inr_egress_pack, inr_egress_pending and inr_xbar are not laid out under these budgets yet (see known issues) |
-| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, whose logic differs from this tree's only in inr_fault's ingress buffers and inr_csr's CONFIG slot count, and not made again on this tree (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
+| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
 
@@ -360,6 +360,7 @@ listed now.
 |---|---|
 | Layout | inr_xbar and inr_bank at 64 slots are not laid out under the port budgets of this tree, so their boundaries are not signed off. Both pass unit synthesis under these budgets (unit synthesis table), and both ran out of the machine's memory in detailed routing under the earlier budgets. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On the previous release's tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align, inr_ingress_release, inr_egress_done_queue and inr_bank was still negative after padding, which the layout pads again at clock tree synthesis |
+| Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
 | Clock skew between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted, and no layout of the assembled design measures it |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
