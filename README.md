@@ -343,6 +343,7 @@ inr_egress_pack began while another unit was being routed.
 | inr_ingress_release | full | 38,996 | 5,349.7 | 44.0% | 0 | 0 | +30.2 ps | +80.0 ps | +455.4 ps | +15.0 ps | pass |
 | inr_ctx | full | 15,339 | 10,887.8 | 26.2% | 0 | 0 | +51.1 ps | +55.9 ps | +460.9 ps | +4.2 ps | pass |
 | inr_slot | full | 36,172 | 8,037.5 | 26.1% | 0 | 0 | +46.7 ps | +51.9 ps | +459.2 ps | +4.0 ps | pass |
+| inr_egress_window | WINDOW_BEATS 4 | 39,518 | 4,713.8 | 31.1% | 0 | 0 | +21.1 ps | +86.8 ps | +413.3 ps | +10.3 ps | pass |
 
 inr_ctx, inr_slot, inr_retx, inr_ingress_align and inr_egress_pending are laid
 out at 25% utilization with the bank's 6 by 4 um macro halos and routing up to
