@@ -169,7 +169,7 @@ table.
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
-| Layout | `make pnr UNIT=...` | Under the port budgets of this tree, inr_csr, inr_egress_ctx, inr_fault, inr_egress_done_queue, inr_ingress_align, inr_alu and inr_ingress_parse are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_ctx, inr_slot, inr_ingress_release, inr_egress_window and inr_bank at 64 slots miss setup before placement on combinational paths from data inputs to outputs, and inr_track, inr_retx, inr_egress_pack, inr_egress_pending and inr_xbar are not laid out under these budgets yet (see known issues) |
+| Layout | `make pnr UNIT=...` | Under the port budgets of this tree, every unit and laid-out submodule except inr_xbar and inr_bank (16 builds in all) is routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_xbar and inr_bank at 64 slots pass unit synthesis under these budgets but are not laid out, because their detailed routing needs more than the machine's memory (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
@@ -344,6 +344,7 @@ inr_egress_pack began while another unit was being routed.
 | inr_ctx | full | 15,339 | 10,887.8 | 26.2% | 0 | 0 | +51.1 ps | +55.9 ps | +460.9 ps | +4.2 ps | pass |
 | inr_slot | full | 36,172 | 8,037.5 | 26.1% | 0 | 0 | +46.7 ps | +51.9 ps | +459.2 ps | +4.0 ps | pass |
 | inr_egress_window | WINDOW_BEATS 4 | 39,518 | 4,713.8 | 31.1% | 0 | 0 | +21.1 ps | +86.8 ps | +413.3 ps | +10.3 ps | pass |
+| inr_egress_pack | full | 33,596 | 4,457.0 | 42.7% | 0 | 0 | +108.5 ps | +66.4 ps | +526.0 ps | +13.6 ps | pass |
 
 inr_ctx, inr_slot, inr_retx, inr_ingress_align and inr_egress_pending are laid
 out at 25% utilization with the bank's 6 by 4 um macro halos and routing up to
