@@ -169,7 +169,7 @@ table.
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
-| Layout | `make pnr UNIT=...` | Under the port budgets of this tree, every unit and laid-out submodule except inr_xbar and inr_bank (16 builds in all) is routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_xbar and inr_bank at 64 slots pass unit synthesis under these budgets but are not laid out, because their detailed routing needs more than the machine's memory (see known issues) |
+| Layout | `make pnr UNIT=...` | Under the port budgets of this tree, every unit and laid-out submodule except inr_xbar and inr_bank (15 builds in all) is routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_xbar and inr_bank at 64 slots pass unit synthesis under these budgets but are not laid out, because their detailed routing needs more than the machine's memory (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
