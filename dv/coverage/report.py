@@ -55,7 +55,7 @@ UNITS = [
     ("inr_fault",   ["inr_fault*"]),
     ("inr_csr",     ["inr_csr"]),
     ("inr_top",     ["inr_top"]),
-    ("shared",      ["inr_fifo", "inr_ram_1r1w", "inr_secded_*", "inr_pkg"]),
+    ("shared",      ["inr_fifo", "inr_skid", "inr_ram_1r1w", "inr_secded_*", "inr_pkg"]),
     ("macros",      ["fakeregfile_*"]),
 ]
 

@@ -164,8 +164,8 @@ table.
 |---|---|---|
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
-| Tests | `make test` | 285 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
-| Coverage | `make coverage-report` | 99.1% of line points (758 of 765) and 99.8% of branch points (968 of 970), all 202 cover-point bins hit |
+| Tests | `make test` | 290 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
+| Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (991 of 994), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
 | Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
@@ -205,19 +205,19 @@ following table.
 
 | Unit in `make coverage-report` | Line points hit | Branch points hit |
 |---|---|---|
-| inr_alu | 64 of 68 (94.1%) | 46 of 46 (100.0%) |
-| inr_bank | 104 of 104 (100.0%) | 113 of 114 (99.1%) |
-| inr_ingress | 88 of 88 (100.0%) | 140 of 140 (100.0%) |
+| inr_alu | 65 of 69 (94.2%) | 48 of 48 (100.0%) |
+| inr_bank | 105 of 105 (100.0%) | 111 of 112 (99.1%) |
+| inr_ingress | 90 of 90 (100.0%) | 148 of 148 (100.0%) |
 | inr_xbar | 7 of 7 (100.0%) | 6 of 6 (100.0%) |
-| inr_egress | 142 of 142 (100.0%) | 230 of 230 (100.0%) |
-| inr_ctx | 32 of 32 (100.0%) | 36 of 36 (100.0%) |
-| inr_slot | 44 of 44 (100.0%) | 86 of 86 (100.0%) |
+| inr_egress | 164 of 164 (100.0%) | 243 of 244 (99.6%) |
+| inr_ctx | 34 of 34 (100.0%) | 38 of 38 (100.0%) |
+| inr_slot | 42 of 42 (100.0%) | 80 of 80 (100.0%) |
 | inr_track | 143 of 143 (100.0%) | 161 of 162 (99.4%) |
 | inr_retx | 28 of 28 (100.0%) | 40 of 40 (100.0%) |
 | inr_fault | 29 of 29 (100.0%) | 34 of 34 (100.0%) |
 | inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
-| shared (inr_fifo, inr_ram_1r1w, inr_secded_*, inr_pkg) | 19 of 22 (86.4%) | 16 of 16 (100.0%) |
-| whole design | 758 of 765 (99.1%) | 968 of 970 (99.8%) |
+| shared (inr_fifo, inr_skid, inr_ram_1r1w, inr_secded_*, inr_pkg) | 21 of 24 (87.5%) | 22 of 22 (100.0%) |
+| whole design | 786 of 793 (99.1%) | 991 of 994 (99.7%) |
 
 `make synth` synthesized the full design at 512 slots with the flow's area
 script, alone on eight threads of an 8-core machine that ran only small test
