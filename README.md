@@ -167,7 +167,7 @@ table.
 | Tests | `make test` | 290 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
 | Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (991 of 994), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
-| Mutants | `make mutants` | 33 of the 34 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, and m05 is proved equivalent by eqy |
+| Mutants | `make mutants` | 36 of the 38 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, m05 is proved equivalent by eqy, and m50 is waived because the reset value that it changes is never used (reason in the table) |
 | Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
 | Layout | `make pnr UNIT=...` | Under the port budgets of this tree, every unit and laid-out submodule except inr_xbar and inr_bank (15 builds in all) is routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_xbar and inr_bank at 64 slots pass unit synthesis under these budgets but are not laid out, because their detailed routing needs more than the machine's memory (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
@@ -192,16 +192,18 @@ outcome into the table.
 
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
-clean clone of this tree with an empty HOME, on eight otherwise idle cores,
-it took 657 s: `make lint` 23 s, `make elab` 67 s (in parallel), `make
-test` 297 s (285 bench tests and 128 model tests passed, none failed), `make
-coverage-report` 5 s, `make formal` 206 s (34 tasks passed) and `make
-mutants` 113 s (33 of 34 killed, m05 proved equivalent). A run limited to two cores
-(`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier release with
-55 fewer bench tests and 53 fewer model tests, took 3,587 s (59.8 minutes).
+clean clone of this tree with an empty HOME, on eight otherwise idle cores, it
+took 881 s: `make lint` 28 s, `make elab` 78 s (in parallel), `make test` 350
+s (290 bench tests and 128 model tests passed, none failed), `make
+coverage-report` 4 s, `make formal` 361 s (34 tasks passed) and `make mutants`
+134 s (36 of 38 killed, m05 proved equivalent, m50 waived). A run limited to
+two cores (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier
+release with 55 fewer bench tests and 53 fewer model tests, took 3,587 s (59.8
+minutes).
 
 The unit figures of `make coverage-report` in that run are listed in the
-following table.
+following table, with inr_skid counted in the shared row, as the report groups
+it since that run (the grouping was applied to that run's data).
 
 | Unit in `make coverage-report` | Line points hit | Branch points hit |
 |---|---|---|
