@@ -168,7 +168,7 @@ table.
 | Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (991 of 994), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 36 of the 38 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, m05 is proved equivalent by eqy, and m50 is waived because the reset value that it changes is never used (reason in the table) |
-| Full-design synthesis | `make synth` | 2,203,218 cells after buffering, 2,795 RAM macros, -6,108.8 ps setup before buffering, and +288.6 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception (netlist of this tree before the fault unit's ingress buffers) |
+| Full-design synthesis | `make synth` | 2,205,998 cells after buffering, 2,795 RAM macros, -6,073.5 ps setup before buffering, and +223.9 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception |
 | Layout | `make pnr UNIT=...` | Under the port budgets of this tree, every unit and laid-out submodule except inr_xbar and inr_bank (15 builds in all) is routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_xbar and inr_bank at 64 slots pass unit synthesis under these budgets but are not laid out, because their detailed routing needs more than the machine's memory (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
@@ -221,44 +221,41 @@ it since that run (the grouping was applied to that run's data).
 | shared (inr_fifo, inr_skid, inr_ram_1r1w, inr_secded_*, inr_pkg) | 21 of 24 (87.5%) | 22 of 22 (100.0%) |
 | whole design | 786 of 793 (99.1%) | 991 of 994 (99.7%) |
 
-`make synth` synthesized the full design at 512 slots with the flow's area
-script, alone on eight threads of an 8-core machine that ran only small test
-and unit synthesis builds beside it. Yosys took 39 minutes. The timing step,
-run again on the same netlist after the hold padding below was limited to
-smaller designs, took 17 minutes with a peak of 10.6 GB. It buffered 697,919
-high-fanout nets, the reset among them, with 277,978 buffers. Before
-placement at the slow corner with a 1,739 ps clock and no wire load, the
-worst setup slack is -6,108.8 ps before buffering and +288.6 ps after it, and
-the worst hold slack is +69.6 ps at registers and +1.4 ps at outputs, so the
-design meets 575 MHz at this stage. The reset is timed with every other
-input, with no exception. Its worst path is the gating of `o_axil_rvalid`
-(+288.6 ps, 7 levels), and its paths to registers are not among the 20,000
-worst endpoints, whose slack reaches +419.7 ps. The next paths run from
-`i_txN_tready` to an egress output queue (+303.7 ps, 16 levels) and from a
-bank's ALU input register to a beat-placement register of an egress window
-(+408.8 ps, 36 levels). The outputs are not padded for the hold margin of the
-port budgets, because the resizer's hold repair ran for more than half an
-hour on the full design without finishing its first pass and was stopped.
-The netlist is that of this tree before the fault unit's ingress buffers were
-added.
+`make synth` synthesized the full design of this tree at 512 slots with the
+flow's area script, alone on eight threads of an 8-core machine. Yosys took 36
+minutes and the timing step 18 minutes, with a peak of 10.7 GB. The resizer
+buffered 682,061 high-fanout nets, the reset among them, with 277,463
+buffers. Before placement at the slow corner with a 1,739 ps clock and no
+wire load, the worst setup slack is -6,073.5 ps before buffering and +223.9 ps
+after it, and the worst hold slack is +69.6 ps at registers and +1.4 ps at
+outputs, so the design meets 575 MHz at this stage. The reset is timed with
+every other input, with no exception. The worst paths run from each egress
+port's `i_txN_tready` to its output queue (+223.9 ps, 19 levels), then come
+the reset gating of `o_axil_rvalid` (+288.6 ps, 7 levels) and the other
+AXI4-Lite handshakes, and a path from a bank's ALU input register to a
+beat-placement register of an egress window (+383.7 ps, 36 levels). The
+outputs are not padded for the hold margin of the port budgets, because the
+resizer's hold repair ran for more than half an hour on the full design
+without finishing its first pass and was stopped.
+
 The cells of each unit in the buffered netlist are listed in the following
 table.
 
 | Unit in `make synth` | Instances | Cells | RAM macros |
 |---|---|---|---|
-| inr_bank | 4 | 706,889 | 2,524 |
-| inr_egress | 1 | 495,210 | 15 |
-| inr_alu | 4 | 456,280 | 0 |
-| inr_ingress | 4 | 311,321 | 184 |
+| inr_bank | 4 | 702,685 | 2,524 |
+| inr_egress | 1 | 486,168 | 15 |
+| inr_alu | 4 | 469,275 | 0 |
+| inr_ingress | 4 | 311,900 | 184 |
 | inr_xbar | 1 | 100,218 | 0 |
-| inr_slot | 1 | 37,409 | 12 |
-| inr_retx | 1 | 29,254 | 20 |
-| inr_track | 1 | 26,206 | 8 |
-| inr_fault | 1 | 24,127 | 0 |
-| inr_ctx | 1 | 9,906 | 32 |
+| inr_slot | 1 | 36,070 | 12 |
+| inr_retx | 1 | 29,112 | 20 |
+| inr_track | 1 | 26,518 | 8 |
+| inr_fault | 1 | 26,224 | 0 |
+| inr_ctx | 1 | 12,163 | 32 |
 | inr_csr | 1 | 3,079 | 0 |
-| inr_top (buffers between units) | 1 | 3,319 | 0 |
-| Total | | 2,203,218 | 2,795 |
+| inr_top (buffers between units) | 1 | 2,586 | 0 |
+| Total | | 2,205,998 | 2,795 |
 
 Every unit and the full design are constrained by the one
 `syn/constraint.sdc`. A data input and an output each have a maximum delay of
@@ -363,7 +360,7 @@ listed now.
 | Item | Reason |
 |---|---|
 | Layout | inr_xbar and inr_bank at 64 slots are not laid out under the port budgets of this tree, so their boundaries are not signed off. Both pass unit synthesis under these budgets (unit synthesis table), and both ran out of the machine's memory in detailed routing under the earlier budgets. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On the previous release's tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
-| Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align, inr_ingress_release, inr_egress_done_queue and inr_bank was still negative after padding, which the layout pads again at clock tree synthesis |
+| Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align and inr_egress_done_queue was still negative after padding (the BC hold of the units synthesized again on this tree was not read), which the layout pads again at clock tree synthesis |
 | Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
 | Clock skew between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted, and no layout of the assembled design measures it |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
