@@ -819,7 +819,8 @@ listed in the following table.
      - Both take effect
    * - Fault records from the event pipeline and from ingresses in one cycle
      - The queue takes one a cycle: the pipeline's first, then the ingresses' in round
-       robin. A record not taken waits in its ingress's queue
+       robin. A record not taken waits in one of its ingress's six places in front of
+       the fault queue
    * - A replay and a later merge into the same slot
      - Cannot meet, because replays wait for the data-complete bit and the bitmap is full
    * - Packets of one operation on one or more egress ports
