@@ -5,8 +5,9 @@
 # The flow reads the period for ABC from the clk_period line, so keep its name
 set clk_period 1739
 
-# Each side of a unit boundary gets half of the period, so a path that leaves
-# one unit's register and ends at the next unit's register fits in one clock.
+# Each side of a unit boundary gets half of the period. No driving cell,
+# input transition or output load is set, so the halves fit one clock only for
+# a path with ideal port edges and no wire between the two units.
 # The hold margin that a receiver assumes at its inputs is supplied by the
 # driver at its outputs, so the two checks compose across the boundary.
 set input_max  [expr {$clk_period * 0.50}]

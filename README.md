@@ -259,16 +259,20 @@ table.
 
 Every unit and the full design are constrained by the one
 `syn/constraint.sdc`. A data input and an output each have a maximum delay of
-half the 1,739 ps period, so a path from a register in one unit to a register
-in the next fits in one period when both units meet their budgets. The
-minimum delay is +5% of the period (87 ps) at inputs and -5% at outputs, so
-a unit pads its outputs to supply the hold margin that the inputs of its
-neighbours assume. The reset has a maximum delay of 20% of the period, the
-time taken above the unit by the reset register and its distribution, which
-leaves most of the period for the unit's own reset tree and the reset gating
-of its handshake outputs. These budgets give a combinational path from a
-data input to an output no time at all, so a unit with such a path misses
-setup by the path's own delay.
+half the 1,739 ps period. The constraints set no driving cell, input
+transition or output load, so each unit is timed with an ideal edge at its
+inputs and no load on its outputs. The budgets therefore compose only for
+paths with ideal port slews, no output load and no wire between the units, and
+for those a path from a register in one unit to a register in the next fits in
+one period when both units meet their budgets (see known issues). The minimum
+delay is +5% of the period (87 ps) at inputs and -5% at outputs, so a unit
+pads its outputs to supply the hold margin that the inputs of its neighbours
+assume. The reset has a maximum delay of 20% of the period, the time taken
+above the unit by the reset register and its distribution, which leaves most
+of the period for the unit's own reset tree and the reset gating of its
+handshake outputs. These budgets give a combinational path from a data input
+to an output no time at all, so a unit with such a path misses setup by the
+path's own delay.
 
 Each unit synthesized alone under these budgets gives the figures of the
 following table, before placement at WC with no wire load. Setup is given
@@ -362,7 +366,7 @@ listed now.
 | Layout | inr_xbar and inr_bank at 64 slots are not laid out under the port budgets of this tree, so their boundaries are not signed off. Both pass unit synthesis under these budgets (unit synthesis table), and both ran out of the machine's memory in detailed routing under the earlier budgets. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On the previous release's tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align and inr_egress_done_queue was still negative after padding (the BC hold of the units synthesized again on this tree was not read), which the layout pads again at clock tree synthesis |
 | Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
-| Clock skew between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted, and no layout of the assembled design measures it |
+| Clock skew, route and load between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted. Neither are the route between two units, the transition at a unit's inputs and the load on its outputs. The two half-period budgets add up to the whole period and leave nothing for the wire between units, and every unit is laid out with a zero-slew edge at each input and no load on each output, so a unit's layout counts neither the driver's delay into that wire nor the receiver's slower first stage (for example `o_timeout` of inr_csr into inr_retx, or `o_final` of inr_bank into inr_egress). `make synth` times the register-to-register paths across units in the full design with the receiving pins as load, but before placement, with ideal clocks and no wire load. No run measures the skew or the route between units, and no layout of the assembled design exists |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
