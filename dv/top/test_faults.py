@@ -400,7 +400,7 @@ def wrong_crc(header: Header) -> Header:
     return header.with_fields(crc=Header.decode(header.encode()).crc ^ 0x80)
 
 
-# Refused by the ingress checks, so the record waits in its ingress's own queue
+# Refused by the ingress checks, so the record comes from its ingress
 INGRESS_ERRORS = [
     (FaultKind.HDR_CRC,        lambda header: build_frame(wrong_crc(header), bytes(4))),
     (FaultKind.HDR_LENGTH,     lambda header: short_frame(header.encode(), 24)),
