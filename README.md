@@ -193,17 +193,16 @@ outcome into the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight otherwise idle cores, it
-took 881 s: `make lint` 28 s, `make elab` 78 s (in parallel), `make test` 350
-s (290 bench tests and 128 model tests passed, none failed), `make
-coverage-report` 4 s, `make formal` 361 s (34 tasks passed) and `make mutants`
-134 s (36 of 38 killed, m05 proved equivalent, m50 waived). A run limited to
+took 1,138 s: `make lint` 28 s, `make elab` 83 s (in parallel), `make test`
+373 s (290 bench tests and 128 model tests passed, none failed), `make
+coverage-report` 5 s, `make formal` 539 s (34 tasks passed) and `make mutants`
+177 s (36 of 38 killed, m05 proved equivalent, m50 waived). A run limited to
 two cores (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier
 release with 55 fewer bench tests and 53 fewer model tests, took 3,587 s (59.8
 minutes).
 
 The unit figures of `make coverage-report` in that run are listed in the
-following table, with inr_skid counted in the shared row, as the report groups
-it since that run (the grouping was applied to that run's data).
+following table.
 
 | Unit in `make coverage-report` | Line points hit | Branch points hit |
 |---|---|---|
