@@ -45,10 +45,8 @@ module inr_ingress
     output ingress_count_t o_count
 );
 
-  localparam int FAULT_DEPTH = 4;
-
   // ============================================================================
-  // Parse and checks
+  // Parse, checks, header and fault queues
   // ============================================================================
 
   logic                            beat_valid;
@@ -56,94 +54,40 @@ module inr_ingress
   logic          [AXIS_KEEP_W-1:0] byte_valid;
   write_plan_t                     plan;
   logic                            hdr_push;
-  hdr_t                            hdr;
   ingress_desc_t                   desc;
-  logic                            fault_push;
-  fault_t                          fault;
   logic                            entry_free;
   logic                            desc_free;
 
   inr_ingress_parse #(
+      .PORT_ID    (PORT_ID),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .DESC_DEPTH (DESC_DEPTH)
   ) u_parse (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_init_done (i_init_done),
-      .i_tvalid    (i_tvalid),
-      .o_tready    (o_tready),
-      .i_tdata     (i_tdata),
-      .i_tkeep     (i_tkeep),
-      .i_tlast     (i_tlast),
-      .i_entry_free(entry_free),
-      .i_desc_free (desc_free),
-      .o_valid     (beat_valid),
-      .o_data      (beat_data),
-      .o_byte_valid(byte_valid),
-      .o_plan      (plan),
-      .o_hdr_push  (hdr_push),
-      .o_hdr       (hdr),
-      .o_desc      (desc),
-      .o_fault_push(fault_push),
-      .o_fault     (fault),
-      .o_count     (o_count)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init_done  (i_init_done),
+      .i_tvalid     (i_tvalid),
+      .o_tready     (o_tready),
+      .i_tdata      (i_tdata),
+      .i_tkeep      (i_tkeep),
+      .i_tlast      (i_tlast),
+      .i_entry_free (entry_free),
+      .i_desc_free  (desc_free),
+      .o_valid      (beat_valid),
+      .o_data       (beat_data),
+      .o_byte_valid (byte_valid),
+      .o_plan       (plan),
+      .o_hdr_push   (hdr_push),
+      .o_desc       (desc),
+      .o_count      (o_count),
+      .o_hdr_valid  (o_hdr_valid),
+      .i_hdr_ready  (i_hdr_ready),
+      .o_hdr        (o_hdr),
+      .o_fault_valid(o_fault_valid),
+      .i_fault_ready(i_fault_ready),
+      .o_fault      (o_fault),
+      .o_fault_lost (o_fault_lost)
   );
-
-  // ============================================================================
-  // Header and fault queues
-  // ============================================================================
-
-  logic hdr_space;
-  logic fault_space;
-
-  // Queue levels are not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-
-  // Sized like the descriptor queue. A header holds a descriptor credit,
-  // which guarantees it room here.
-  inr_fifo #(
-      .DEPTH(DESC_DEPTH),
-      .T    (hdr_t)
-  ) u_hdr_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(hdr_push),
-      .o_ready(hdr_space),
-      .i_data (hdr),
-      .o_valid(o_hdr_valid),
-      .i_ready(i_hdr_ready),
-      .o_data (o_hdr),
-      .o_count()
-  );
-
-  // A record that finds the queue full is dropped, and the fault unit counts
-  // it from o_fault_lost
-  inr_fifo #(
-      .DEPTH(FAULT_DEPTH),
-      .T    (fault_t)
-  ) u_fault_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fault_push),
-      .o_ready(fault_space),
-      .i_data (fault),
-      .o_valid(o_fault_valid),
-      .i_ready(i_fault_ready),
-      .o_data (o_fault),
-      .o_count()
-  );
-
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Dropped records, registered for the path to the fault unit
-  logic fault_lost_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fault_lost_r <= 1'b0;
-    else fault_lost_r <= fault_push && !fault_space;
-  end
-
-  assign o_fault_lost = fault_lost_r;
 
   // ============================================================================
   // Payload queue
@@ -209,26 +153,10 @@ module inr_ingress
   // ============================================================================
 
 `ifndef SYNTHESIS
-  a_hdr_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_push |-> hdr_space)
-  else $error("ingress %0d: header queue overflow", PORT_ID);
-
-  a_hdr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hdr_valid && !i_hdr_ready |=> o_hdr_valid && $stable(
-      o_hdr
-  ));
-
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
       o_beat
-  ));
-
-  a_fault_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
-      o_fault
   ));
 
   a_trunc_stable :
@@ -239,18 +167,6 @@ module inr_ingress
 
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_tready);
-
-  a_fault_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fault_push && !fault_space |=> o_fault_lost);
-
-  a_fault_lost_only_on_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_lost |-> $past(
-      fault_push && !fault_space
-  ));
-
-  c_fault_dropped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) fault_push && !fault_space);
 `endif
 
 endmodule

@@ -1,11 +1,12 @@
 // ==============================================================================
-// inr_ingress_parse.sv : ingress input register, CRC and header checks
+// inr_ingress_parse.sv : ingress input register, header checks and queues
 // ==============================================================================
 
 module inr_ingress_parse
   import inr_pkg::*;
   import inr_ingress_pkg::*;
 #(
+    parameter  int PORT_ID     = 0,
     parameter  int QUEUE_DEPTH = 32,
     parameter  int DESC_DEPTH  = 8,
     localparam int QCREDIT_W   = $clog2(QUEUE_DEPTH + 1),
@@ -32,16 +33,23 @@ module inr_ingress_parse
     output logic        [AXIS_KEEP_W-1:0] o_byte_valid,
     output write_plan_t                   o_plan,
 
-    // Header events
+    // Descriptors and counters
     output logic           o_hdr_push,
-    output hdr_t           o_hdr,
     output ingress_desc_t  o_desc,
-    output logic           o_fault_push,
-    output fault_t         o_fault,
-    output ingress_count_t o_count
+    output ingress_count_t o_count,
+
+    // Header and fault queues
+    output logic   o_hdr_valid,
+    input  logic   i_hdr_ready,
+    output hdr_t   o_hdr,
+    output logic   o_fault_valid,
+    input  logic   i_fault_ready,
+    output fault_t o_fault,
+    output logic   o_fault_lost
 );
 
   localparam int HDR_W = HDR_BYTES * 8;
+  localparam int FAULT_DEPTH = 4;
 
   // ============================================================================
   // Input register and credits
@@ -382,13 +390,16 @@ module inr_ingress_parse
     count.overlength = live && over_hit && !over_seen;
   end
 
-  logic s2_valid_r;
+  logic   s2_valid_r;
+  logic   fault_push_r;
+  hdr_t   hdr_r;
+  fault_t fault_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r     <= 1'b0;
       o_hdr_push     <= 1'b0;
-      o_fault_push   <= 1'b0;
+      fault_push_r   <= 1'b0;
       o_count        <= '0;
       entry_return_r <= '0;
       desc_return_r  <= 1'b0;
@@ -396,7 +407,7 @@ module inr_ingress_parse
     end else begin
       s2_valid_r     <= s1_valid_r;
       o_hdr_push     <= s1_valid_r && s1_sop_r && pass;
-      o_fault_push   <= s1_valid_r && fault_push;
+      fault_push_r   <= s1_valid_r && fault_push;
       o_count        <= s1_valid_r ? count : '0;
       entry_return_r <= s1_valid_r ? s1_reserve_r - 2'(plan.wr_lo) - 2'(plan.wr_hi) : 2'd0;
       desc_return_r  <= s1_valid_r && s1_sop_r && !pass;
@@ -408,13 +419,69 @@ module inr_ingress_parse
     if (s1_valid_r) begin
       o_data       <= s1_data_r;
       o_byte_valid <= byte_valid;
-      o_hdr        <= hdr;
+      hdr_r        <= hdr;
       o_desc       <= desc;
-      o_fault      <= fault;
+      fault_r      <= fault;
     end
   end
 
   assign o_valid = s2_valid_r;
+
+  // ============================================================================
+  // Header and fault queues
+  // ============================================================================
+
+  logic hdr_space;
+  logic fault_space;
+
+  // Queue levels are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // Sized like the descriptor queue. A header holds a descriptor credit,
+  // which guarantees it room here.
+  inr_fifo #(
+      .DEPTH(DESC_DEPTH),
+      .T    (hdr_t)
+  ) u_hdr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_hdr_push),
+      .o_ready(hdr_space),
+      .i_data (hdr_r),
+      .o_valid(o_hdr_valid),
+      .i_ready(i_hdr_ready),
+      .o_data (o_hdr),
+      .o_count()
+  );
+
+  // A record that finds the queue full is dropped, and the fault unit counts
+  // it from o_fault_lost
+  inr_fifo #(
+      .DEPTH(FAULT_DEPTH),
+      .T    (fault_t)
+  ) u_fault_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fault_push_r),
+      .o_ready(fault_space),
+      .i_data (fault_r),
+      .o_valid(o_fault_valid),
+      .i_ready(i_fault_ready),
+      .o_data (o_fault),
+      .o_count()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Dropped records, registered for the path to the fault unit
+  logic fault_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fault_lost_r <= 1'b0;
+    else fault_lost_r <= fault_push_r && !fault_space;
+  end
+
+  assign o_fault_lost = fault_lost_r;
 
   // ============================================================================
   // Assertions
@@ -448,6 +515,34 @@ module inr_ingress_parse
   ) && $stable(
       i_tlast
   ));
+
+  a_hdr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_push |-> hdr_space)
+  else $error("ingress %0d: header queue overflow", PORT_ID);
+
+  a_hdr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_valid && !i_hdr_ready |=> o_hdr_valid && $stable(
+      o_hdr
+  ));
+
+  a_fault_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
+      o_fault
+  ));
+
+  a_fault_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fault_push_r && !fault_space |=> o_fault_lost);
+
+  a_fault_lost_only_on_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_lost |-> $past(
+      fault_push_r && !fault_space
+  ));
+
+  c_fault_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fault_push_r && !fault_space);
 `endif
 
 endmodule
