@@ -46,8 +46,8 @@ endif
 # inr_ingress is laid out as inr_ingress_parse, inr_ingress_align and
 # inr_ingress_release, and inr_egress as inr_egress_window, inr_egress_pack,
 # inr_egress_ctx, inr_egress_pending and inr_egress_done_queue, each from a
-# list of its own. The header and fault queues of the ingress, and the logic
-# of inr_egress and inr_egress_port around these submodules, are not laid out.
+# list of its own. The logic of inr_egress and inr_egress_port around these
+# submodules is not laid out.
 
 # ==============================================================================
 # Register-file macros behind inr_ram_1r1w
