@@ -99,7 +99,10 @@ and its payload at the top of the fraction.
 TREADY is registered. It is high once the initialization sweep is done, while
 at least two queue entries are free and, at the start of a packet, a
 descriptor is free. Descriptors, decisions and the header queue are eight
-deep, the fault-record queue four and the truncation-event queue two.
+deep, the fault-record queue four and the truncation-event queue two. The
+header and fault-record queues are placed in ``inr_ingress_parse`` behind its
+output registers, and ``inr_ingress`` only connects the parse, realignment and
+release stages.
 
 An entry is written to its payload queue RAM one cycle after its beat reaches
 the realignment stage, and it is counted, and so can be read, from the cycle
@@ -1105,14 +1108,14 @@ cycle both take effect.
 
 Each ingress keeps its header-error records in a four-entry queue in front of
 the fault unit and drops a record that finds that queue full. The drop is
-registered in the ingress and leaves on ``o_fault_lost`` as a one-cycle pulse
-in the cycle after the drop, so the path into the fault unit starts at a
-flop. The fault unit sums its own loss and the four pulses into a 3-bit count
+registered in the parse stage and leaves on ``o_fault_lost`` as a one-cycle
+pulse in the cycle after the drop, so the path into the fault unit starts at
+a flop. The fault unit sums its own loss and the four pulses into a 3-bit count
 and adds it to FAULT_OVERFLOW in one step, up to five losses a cycle. A drop
 at an ingress therefore reaches FAULT_OVERFLOW one cycle later than a loss at
 the fault queue. The assertion a_lost_when_full checks the sum, and the
-ingress assertions a_fault_lost and a_fault_lost_only_on_drop tie each pulse
-to one drop.
+assertions a_fault_lost and a_fault_lost_only_on_drop of ``inr_ingress_parse``
+tie each pulse to one drop.
 
 Each counter adds the pulses of one cycle from every source, registered once
 before the add. REPLAYS and RESENDS count the replays and resends that the
