@@ -16,7 +16,7 @@ UNITS    := inr_alu inr_bank inr_ingress inr_xbar inr_egress inr_ctx inr_slot \
 # Submodules laid out alone, each from a list of its own
 PARTS    := inr_ingress_parse inr_ingress_align inr_ingress_release \
             inr_egress_window inr_egress_pack inr_egress_ctx inr_egress_pending \
-            inr_egress_done_queue
+            inr_egress_done_queue inr_xbar_slice
 BUILDS   := inr_top $(UNITS) $(PARTS)
 
 export TMPDIR := /tmp

@@ -130,6 +130,16 @@ ingress per cycle, round robin from the ingress after the last winner, and
 the granted head leaves its queue. A head that waits for a busy bank blocks
 the beats behind it.
 
+The beat is split into five slices of 214 bits (``inr_xbar_slice``), and
+inr_xbar only wires them together. Each slice holds its own copy of the
+queue pointers and arbiters and computes the bank from the slot and beat
+fields, which every slice receives, so no select signal leaves a slice. The
+copies stay in lockstep because they see the same valid, ready, slot and
+beat inputs. The handshake outputs of inr_xbar are taken from slice 0, and
+the assertions a_ready_lockstep and a_valid_lockstep compare every other
+slice with it. A slice has 1,786 port bits, against 8,578 for the whole
+crossbar, and is laid out alone.
+
 The throughput was measured in the crossbar bench, with four ingresses
 sending 32-beat operations of random slots and the banks always ready. The
 figures are listed in the following table (make test BENCH=xbar).
@@ -144,10 +154,8 @@ Random start offsets                     3.737 beats/cycle
 Both clear the 2.72 beats per cycle that the throughput target needs. One
 queue per (ingress, bank) pair reached 3.859 and 3.875 beats per cycle in the
 same bench, about 5% more, for four times the queue registers, and was
-dropped. The crossbar synthesizes to 99,748 cells, with 805.8 ps of setup
-slack at the slow corner before placement (make synth UNIT=inr_xbar). This
-was measured with two-entry port queues, before the flow settings cut them to
-one entry for layout.
+dropped. A slice synthesizes to 22,538 cells, with 470.1 ps of setup slack
+at the slow corner before placement (make synth UNIT=inr_xbar_slice).
 
 Bank
 ====
@@ -1468,8 +1476,8 @@ specification.
      - Depth 2, 4
      - PDR
    * - inr_xbar
-     - Order and integrity from each ingress to each bank, bank selection, lanes 0 and 31,
-       delivery
+     - Order and integrity from each ingress to each bank, bank selection, lanes 0 and 31
+       and bit 0 of every lane, delivery
      - Full
      - BMC, 8 (7 for delivery)
    * - inr_slot

@@ -209,6 +209,10 @@ package inr_pkg;
     lanes_t     data;
   } beat_t;
 
+  // Crossbar slices of the beat, each laid out alone
+  localparam int XBAR_SLICES = 5;
+  localparam int XBAR_SLICE_W = ($bits(beat_t) + XBAR_SLICES - 1) / XBAR_SLICES;
+
   // ============================================================================
   // Bank events and read-back
   // ============================================================================

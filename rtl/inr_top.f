@@ -30,6 +30,7 @@ inr_ingress_parse.sv
 inr_ingress_align.sv
 inr_ingress_release.sv
 inr_ingress.sv
+inr_xbar_slice.sv
 inr_xbar.sv
 inr_egress_ctx.sv
 inr_egress_pending.sv

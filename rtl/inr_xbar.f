@@ -1,3 +1,4 @@
 inr_pkg.sv
 inr_fifo.sv
+inr_xbar_slice.sv
 inr_xbar.sv

@@ -21,115 +21,63 @@ module inr_xbar
     output beat_t [BANKS-1:0] o_bank_beat
 );
 
-  localparam int PORT_W = $clog2(PORTS);
-  localparam int OUT_DEPTH = 2;
-
-  typedef struct packed {
-    logic [BANK_SEL_W-1:0] bank;
-    beat_t                 beat;
-  } entry_t;
+  localparam int BEAT_W = $bits(beat_t);
+  localparam int PADDED_W = XBAR_SLICES * XBAR_SLICE_W;
 
   // ============================================================================
-  // Port queues
+  // Slices
   // ============================================================================
 
-  logic   [PORTS-1:0]            queue_valid;
-  logic   [PORTS-1:0]            queue_pop;
-  entry_t [PORTS-1:0]            queue_head;
-
-  // Requests and grants, indexed [bank][port]
-  logic   [BANKS-1:0][PORTS-1:0] request;
-  logic   [BANKS-1:0][PORTS-1:0] grant;
+  // Every slice keeps its own copy of the port queues, arbiters and pointers,
+  // so that no select wire leaves a slice. The copies stay in lockstep
+  // because every slice sees the same valid, ready, slot and beat inputs.
+  logic      [      PORTS-1:0][PADDED_W-1:0] in_word;
+  logic      [      BANKS-1:0][PADDED_W-1:0] out_word;
+  slot_t     [      PORTS-1:0]               beat_slot;
+  beat_idx_t [      PORTS-1:0]               beat_index;
+  logic      [XBAR_SLICES-1:0][   PORTS-1:0] slice_ready;
+  logic      [XBAR_SLICES-1:0][   BANKS-1:0] slice_valid;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    entry_t entry;
-
-    // The bank is worked out on entry to keep the adder off the grant path
-    assign entry.bank = bank_of(i_beat[port].meta.slot, i_beat[port].meta.beat);
-    assign entry.beat = i_beat[port];
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    inr_fifo #(
-        .DEPTH(QUEUE_DEPTH),
-        .T    (entry_t)
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_beat_valid[port]),
-        .o_ready(o_beat_ready[port]),
-        .i_data (entry),
-        .o_valid(queue_valid[port]),
-        .i_ready(queue_pop[port]),
-        .o_data (queue_head[port]),
-        .o_count()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    // Requests from the queue head
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_request
-      assign request[bank][port] = queue_valid[port] && queue_head[port].bank == BANK_SEL_W'(bank);
-    end
-
-    // Pop on a grant from any bank
-    always_comb begin
-      queue_pop[port] = 1'b0;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        queue_pop[port] = queue_pop[port] | grant[bank][port];
-      end
-    end
+    assign in_word[port]    = PADDED_W'(i_beat[port]);
+    assign beat_slot[port]  = i_beat[port].meta.slot;
+    assign beat_index[port] = i_beat[port].meta.beat;
   end
 
-  // ============================================================================
-  // Bank arbitration
-  // ============================================================================
+  for (genvar slice = 0; slice < XBAR_SLICES; slice++) begin : g_slice
+    logic [PORTS-1:0][XBAR_SLICE_W-1:0] slice_in;
+    logic [BANKS-1:0][XBAR_SLICE_W-1:0] slice_out;
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_in
+      assign slice_in[port] = in_word[port][slice*XBAR_SLICE_W+:XBAR_SLICE_W];
+    end
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_out
+      assign out_word[bank][slice*XBAR_SLICE_W+:XBAR_SLICE_W] = slice_out[bank];
+    end
+
+    inr_xbar_slice #(
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .WIDTH      (XBAR_SLICE_W)
+    ) u_slice (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_beat_valid(i_beat_valid),
+        .o_beat_ready(slice_ready[slice]),
+        .i_beat_slot (beat_slot),
+        .i_beat_index(beat_index),
+        .i_beat_word (slice_in),
+        .o_bank_valid(slice_valid[slice]),
+        .i_bank_ready(i_bank_ready),
+        .o_bank_word (slice_out)
+    );
+  end
+
+  assign o_beat_ready = slice_ready[0];
+  assign o_bank_valid = slice_valid[0];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic  [PORT_W-1:0] priority_r;
-    logic  [PORT_W-1:0] winner;
-    logic               any;
-    logic               out_space;
-    beat_t              selected;
-
-    // Round robin over the ports
-    always_comb begin
-      winner = '0;
-      any    = 1'b0;
-      for (int offset = PORTS - 1; offset >= 0; offset--) begin
-        if (request[bank][PORT_W'(priority_r+PORT_W'(offset))]) begin
-          winner = PORT_W'(priority_r + PORT_W'(offset));
-          any    = 1'b1;
-        end
-      end
-    end
-
-    always_comb begin
-      grant[bank] = '0;
-      if (any && out_space) grant[bank][winner] = 1'b1;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) priority_r <= '0;
-      else if (any && out_space) priority_r <= winner + 1'b1;
-    end
-
-    assign selected = queue_head[winner].beat;
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    inr_fifo #(
-        .DEPTH(OUT_DEPTH),
-        .T    (beat_t)
-    ) u_out (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(any && out_space),
-        .o_ready(out_space),
-        .i_data (selected),
-        .o_valid(o_bank_valid[bank]),
-        .i_ready(i_bank_ready[bank]),
-        .o_data (o_bank_beat[bank]),
-        .o_count()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+    assign o_bank_beat[bank] = out_word[bank][BEAT_W-1:0];
   end
 
   // ============================================================================
@@ -138,28 +86,11 @@ module inr_xbar
 
 `ifndef SYNTHESIS
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
-    logic [BANKS-1:0] grants;
-
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_column
-      assign grants[bank] = grant[bank][port];
-    end
-
-    a_one_grant_per_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grants));
-
     a_input_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_beat_valid[port] && !o_beat_ready[port] |=> i_beat_valid[port] && $stable(
         i_beat[port]
     ));
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_grant_check
-    a_one_grant_per_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[bank]));
-
-    a_grant_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[bank] & ~request[bank]) == '0);
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_output_check
@@ -174,6 +105,14 @@ module inr_xbar
         o_bank_valid[bank] && $stable(
         o_bank_beat[bank]
     ));
+  end
+
+  for (genvar slice = 1; slice < XBAR_SLICES; slice++) begin : g_slice_check
+    a_ready_lockstep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slice_ready[slice] == slice_ready[0]);
+
+    a_valid_lockstep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slice_valid[slice] == slice_valid[0]);
   end
 `endif
 

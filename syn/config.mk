@@ -28,12 +28,6 @@ ifeq ($(DESIGN_NAME)$(TOP_SIZE),inr_topreduced)
 export VERILOG_TOP_PARAMS = SLOT_COUNT 64 WINDOW_BEATS 4
 endif
 
-# The crossbar has no submodule to lay out alone, so its port queues are cut
-# to one entry, the fewest that its parameter allows
-ifeq ($(DESIGN_NAME),inr_xbar)
-export VERILOG_TOP_PARAMS = QUEUE_DEPTH 1
-endif
-
 # Four beats, the fewest that the window allows, leave one place per bank
 ifeq ($(DESIGN_NAME),inr_egress_window)
 export VERILOG_TOP_PARAMS = WINDOW_BEATS 4
@@ -48,6 +42,8 @@ endif
 # inr_egress_ctx, inr_egress_pending and inr_egress_done_queue, each from a
 # list of its own. The logic of inr_egress and inr_egress_port around these
 # submodules is not laid out.
+# inr_xbar is laid out as inr_xbar_slice, whose default width is that of each
+# of its five equal slices. inr_xbar only wires the slices together.
 
 # ==============================================================================
 # Register-file macros behind inr_ram_1r1w

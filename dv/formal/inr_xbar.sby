@@ -11,8 +11,9 @@
 # every queue pointer to wrap and for every round-robin pointer to take each
 # value. The delivery task stops at seven steps, because its beat count makes
 # each further step several times slower. Longer sequences of these events
-# are not covered. Lanes 1 to 30 are compared only in simulation. They move
-# in the same packed vector as lanes 0 and 31.
+# are not covered. Of lanes 1 to 30 the lanes task compares bit 0 alone,
+# which puts compared bits in every one of the five slices of the crossbar,
+# and the other bits are compared only in simulation.
 
 [tasks]
 order
@@ -27,18 +28,29 @@ route: depth 8
 lanes: depth 8
 delivery: depth 7
 
+# scorr merges the slices' copies of the queue and arbiter state, which the
+# zero start below makes equal from the first step, before the unrolling
 [engines]
-abc bmc3
+abc scorr; bmc3
 
 [script]
 # The unit is read alone and without its own assertions, whose implications
 # read_slang rejects, and the harness read next instantiates it
-read_slang --ignore-assertions -G QUEUE_DEPTH=2 --top inr_xbar inr_pkg.sv inr_fifo.sv inr_xbar.sv
+read_slang --ignore-assertions -G QUEUE_DEPTH=2 --top inr_xbar inr_pkg.sv inr_fifo.sv inr_xbar_slice.sv inr_xbar.sv
 order: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
 route: read_slang -G QUEUE_DEPTH=2 -G CHECK_META=1 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
 lanes: read_slang -G QUEUE_DEPTH=2 -G CHECK_EDGES=1 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
 delivery: read_slang -G QUEUE_DEPTH=2 --top inr_xbar_formal inr_pkg.sv inr_formal_reset.sv inr_xbar_formal.sv
 prep -top inr_xbar_formal
+
+# The unit's registers start at zero in every task but delivery. Each slice
+# keeps its own copy of the queue state and stored bank fields, and while
+# the copies started from different values BMC solved them apart (27 min
+# for the order task, against 16 s before the crossbar was sliced). The first
+# cycle is a reset, so an initial value shows only in an entry read before
+# it is written, and such a beat breaks the beat count of the delivery task,
+# which keeps arbitrary initial values.
+~delivery: setundef -zero -init inr_xbar
 
 # Each task keeps its own group of properties
 order: chformal -remove */a_flight_bound */a_progress */g_check[*].a_bank_selected */g_check[*].a_beat_intact
@@ -49,6 +61,7 @@ delivery: chformal -remove */g_check[*].*
 [files]
 ../../rtl/inr_pkg.sv
 ../../rtl/inr_fifo.sv
+../../rtl/inr_xbar_slice.sv
 ../../rtl/inr_xbar.sv
 inr_formal_reset.sv
 inr_xbar_formal.sv

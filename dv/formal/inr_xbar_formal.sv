@@ -49,8 +49,8 @@ module inr_xbar_formal
   endfunction
 
   // Bits of a watched beat compared at the output: the key, and the metadata
-  // or the first and last lanes where the task asks for them. A task keeps
-  // only the registers of the bits it compares.
+  // or the first and last lanes and bit 0 of every lane where the task asks
+  // for them. A task keeps only the registers of the bits it compares.
   function automatic beat_t checked_bits();
     beat_t mask;
     mask                      = '0;
@@ -59,6 +59,7 @@ module inr_xbar_formal
     mask.meta.beat[SEL_W-1:0] = '1;
     mask.data[0][TAG_W-1:0] = '1;
     if (CHECK_EDGES) begin
+      for (int lane = 0; lane < LANES; lane++) mask.data[lane][0] = 1'b1;
       mask.data[0]       = '1;
       mask.data[LANES-1] = '1;
     end

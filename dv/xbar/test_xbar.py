@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from ingress.ingress_model import BEAT_DATA_W, BEAT_META_T
+from ingress.ingress_model import BEAT_DATA_W, BEAT_META_T, LANES
 
 PORTS = 4
 BANKS = 4
@@ -37,11 +37,20 @@ def seed_of(name):
     return (base * 7919 + sum(map(ord, name))) & 0xFFFFFFFF
 
 
+def fill_lanes(port, sequence):
+    """Lanes 2 to 31 of a beat, a pattern of its port and sequence number."""
+    data = 0
+    for lane in range(2, LANES):
+        word = (port * 0x9E3779B1) ^ (sequence * 0x85EBCA77) ^ (lane * 0xC2B2AE3D)
+        data |= (word & 0xFFFFFFFF) << (32 * lane)
+    return data
+
+
 def make_beat(port, sequence, slot, beat):
     """Beat whose first two lanes name its source port and sequence number."""
     meta = BEAT_META_T.pack(slot=slot, gen=sequence % 16, beat=beat, op=0, strb=1,
                             endi=31, last=3 if beat == PACKET_BEATS - 1 else 0)
-    return (meta << BEAT_DATA_W) | (sequence << 32) | port
+    return (meta << BEAT_DATA_W) | fill_lanes(port, sequence) | (sequence << 32) | port
 
 
 # ==============================================================================
@@ -124,6 +133,9 @@ class Bench:
                 self.errors.append(f"bank {bank} got slot {meta['slot']} beat {meta['beat']}")
             if meta["gen"] != sequence % 16:
                 self.errors.append(f"bank {bank} got a beat with its fields mixed")
+            lanes = word & ((1 << BEAT_DATA_W) - 1) & ~((1 << 64) - 1)
+            if port < PORTS and lanes != fill_lanes(port, sequence):
+                self.errors.append(f"bank {bank} got lanes 2 to 31 of port {port} changed")
             self.received.setdefault((port, bank), []).append(sequence)
             self.grants[bank].append(port)
             self.out_beats += 1

@@ -1,0 +1,3 @@
+inr_pkg.sv
+inr_fifo.sv
+inr_xbar_slice.sv
