@@ -46,7 +46,7 @@ UNITS = [
     ("inr_alu",     ["inr_alu*"]),
     ("inr_bank",    ["inr_bank*"]),
     ("inr_ingress", ["inr_ingress*", "inr_widen"]),
-    ("inr_xbar",    ["inr_xbar"]),
+    ("inr_xbar",    ["inr_xbar*"]),
     ("inr_egress",  ["inr_egress*", "inr_select_reg", "inr_shift_queue"]),
     ("inr_ctx",     ["inr_ctx"]),
     ("inr_slot",    ["inr_slot*"]),

@@ -45,11 +45,10 @@ prep -top inr_xbar_formal
 
 # The unit's registers start at zero in every task but delivery. Each slice
 # keeps its own copy of the queue state and stored bank fields, and while
-# the copies started from different values BMC solved them apart (27 min
-# for the order task, against 16 s before the crossbar was sliced). The first
-# cycle is a reset, so an initial value shows only in an entry read before
-# it is written, and such a beat breaks the beat count of the delivery task,
-# which keeps arbitrary initial values.
+# the copies started from different values BMC solved them apart, which took
+# the order task 27 minutes. The first cycle is a reset, so an initial value
+# shows only in an entry read before it is written, and such a beat breaks
+# the beat count of the delivery task, which keeps arbitrary initial values.
 ~delivery: setundef -zero -init inr_xbar
 
 # Each task keeps its own group of properties
