@@ -173,8 +173,28 @@ synth:
 netlist:
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) netlist
 
+# Layout builds of make pnr. Units past 40,000 cells are laid out at a reduced
+# size (set in syn/config.mk) or by part, and every part of them is listed.
+PNR_BUILDS ?= inr_csr inr_fault inr_ctx inr_slot inr_track inr_retx inr_alu inr_bank \
+              inr_xbar_slice \
+              inr_ingress_parse inr_ingress_align inr_ingress_release \
+              inr_egress_window inr_egress_pack inr_egress_ctx inr_egress_pending \
+              inr_egress_done_queue
+
+# Without UNIT on the command line, every build in turn. A build that fails
+# does not stop the ones after it, and the target fails at the end.
 pnr:
+ifeq ($(origin UNIT),file)
+	@failed=""; \
+	for build in $(PNR_BUILDS); do \
+	  BUILD=$(abspath $(BUILD)) syn/pnr.sh $$build layout || failed="$$failed $$build"; \
+	done; \
+	$(PYTHON) syn/layout_table.py --build $(BUILD) $(PNR_BUILDS) || failed="$$failed (table)"; \
+	if [ -n "$$failed" ]; then echo "make pnr: failed:$$failed"; exit 1; fi; \
+	echo "make pnr: all $(words $(PNR_BUILDS)) layouts pass"
+else
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) layout
+endif
 
 # README layout rows of the units named in UNITS, from their reports
 layout-table:

@@ -131,11 +131,11 @@ endif
 # Pins
 # ==============================================================================
 
-# The crossbar's 8,578 port bits and the window's 9,458 need more places than
-# the die edge holds at the default of two tracks apart on M4 and M5, so pins
-# may sit on every track of M4 to M7. The window's core is grown as well,
-# because it has few cells for that many pins and they need room to fan in.
-ifneq ($(filter inr_xbar inr_egress_window,$(DESIGN_NAME)),)
+# The window's 9,458 port bits need more places than the die edge holds at
+# the default of two tracks apart on M4 and M5, so pins may sit on every
+# track of M4 to M7. Its core is grown as well, because it has few cells for
+# that many pins and they need room to fan in.
+ifeq ($(DESIGN_NAME),inr_egress_window)
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -23,12 +23,22 @@ if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
   export TERM=xterm
 fi
 
+# The detailed router's memory grew with every batch of routing workers
+# under glibc's allocator, which keeps what the workers free, and fell back
+# after each batch under jemalloc, so jemalloc is taken where installed
+jemalloc=$(/sbin/ldconfig -p 2>/dev/null | awk '/libjemalloc\.so\.2 / {print $NF; exit}')
+if [ -n "$jemalloc" ]; then
+  export LD_PRELOAD=$jemalloc${LD_PRELOAD:+:$LD_PRELOAD}
+else
+  echo "pnr.sh: no libjemalloc.so.2, so detailed routing may need more memory" >&2
+fi
+
 flow() {
   make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$syn_dir/config.mk" \
     DESIGN_NAME="$unit" \
     WORK_HOME="$work" \
-    NUM_CORES="${NUM_CORES:-2}" \
+    NUM_CORES="${NUM_CORES:-$(nproc)}" \
     "$@"
 }
 
