@@ -126,10 +126,10 @@ make lint elab test coverage-report formal mutants COVERAGE=1
 environment and runs it with one job per core (`JOBS` overrides). `make test
 BENCH=bank`, `make test TESTCASE=test_loss_recovery SEED=11`, `make mutants`,
 `make formal`, `make coverage`, `make model`, `make synth` (full design, or
-`UNIT=inr_bank`) and `make pnr UNIT=inr_csr` run a subset, one test with a
+`UNIT=inr_bank`) and `make pnr` run a subset, one test with a
 seed, the mutant table, the SymbiYosys proofs, line, branch and cover-point
 coverage, the Murphi models, synthesis with timing before placement, and the
-layout flow of one unit. `make netlist UNIT=inr_top TOP_SIZE=reduced`
+layout flow of every layout build in turn (`make pnr UNIT=inr_csr` takes one). `make netlist UNIT=inr_top TOP_SIZE=reduced`
 synthesizes inr_top with 64 slots and four-beat egress windows for `make
 xstart` and `make netlist-test`. The checks need Verilator 5.052, slang,
 Yosys with read_slang, SymbiYosys, eqy and the Python packages in
@@ -169,7 +169,7 @@ table.
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 36 of the 38 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, m05 is proved equivalent by eqy, and m50 is waived because the reset value that it changes is never used (reason in the table) |
 | Full-design synthesis | `make synth` | 2,205,998 cells after buffering, 2,795 RAM macros, -6,073.5 ps setup before buffering, and +223.9 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception |
-| Layout | `make pnr UNIT=...` | Under the port budgets of this tree, every unit and laid-out submodule except inr_xbar and inr_bank (15 builds in all) is routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below). inr_xbar and inr_bank at 64 slots pass unit synthesis under these budgets but are not laid out, because their detailed routing needs more than the machine's memory (see known issues) |
+| Layout | `make pnr` | Fails. Under the port budgets of this tree, 16 of its 17 builds (every unit and laid-out part except inr_bank) are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), inr_xbar as its slice and inr_ingress with every cell. inr_bank at 64 slots misses setup in global routing and its detailed routing needs more than the machine's memory, and the own logic of inr_egress_port and inr_egress is in no build (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
@@ -276,8 +276,9 @@ path's own delay.
 Each unit synthesized alone under these budgets gives the figures of the
 following table, before placement at WC with no wire load. Setup is given
 before and after the resizer's buffering and hold padding, and hold after
-padding. inr_ctx, inr_slot, inr_ingress_release, inr_egress_window,
-inr_egress_pack, inr_bank and inr_alu were measured on this tree, and the
+padding. inr_ctx, inr_slot, inr_ingress_parse, inr_ingress_release,
+inr_xbar_slice, inr_egress_window, inr_egress_pack, inr_bank and inr_alu were
+measured on this tree, and the
 other units on earlier trees in which their own logic was the same as in this
 one.
 
@@ -289,10 +290,10 @@ one.
 | inr_slot | full | 38,942 | 12 | +259.3 ps | +203.5 ps | +69.6 ps | `i_dec_valid` to the return RAM |
 | inr_track | full | 27,025 | 8 | +39.0 ps | +9.4 ps | +69.6 ps | register to `o_count` |
 | inr_retx | full | 29,171 | 20 | +545.0 ps | +538.9 ps | +69.6 ps | `i_timer_ready` to the group wheel |
-| inr_ingress_parse | full | 20,191 | 0 | +426.7 ps | +338.1 ps | +100.5 ps | `i_tvalid` to the ready register |
+| inr_ingress_parse | full | 23,815 | 0 | +404.9 ps | +305.1 ps | +69.1 ps | header queue read pointer to `o_hdr` |
 | inr_ingress_align | full | 20,869 | 46 | +68.5 ps | +334.7 ps | +60.9 ps | register to `o_head_meta` |
 | inr_ingress_release | full | 41,545 | 0 | +284.8 ps | +283.6 ps | +61.7 ps | read pointer to `o_read` |
-| inr_xbar | QUEUE_DEPTH 1 | 95,342 | 0 | +505.4 ps | +448.9 ps | +100.4 ps | register to `o_bank_beat` |
+| inr_xbar_slice | full | 22,538 | 0 | +560.3 ps | +470.1 ps | +98.5 ps | queue count to `o_beat_ready` |
 | inr_bank | NUM_SLOTS 64 | 53,589 | 99 | +209.5 ps | +151.5 ps | +37.0 ps | `i_rst_n` to `o_rd_ready` |
 | inr_alu | NUM_LANES 4 | 15,220 | 0 | +152.2 ps | +102.9 ps | +69.6 ps | `i_acc` to a lane's early result |
 | inr_egress_window | WINDOW_BEATS 4 | 32,238 | 0 | +343.6 ps | +228.3 ps | +36.7 ps | back-off count to `o_rd_beat` |
@@ -313,22 +314,34 @@ left small negative hold in inr_ingress_align and inr_egress_done_queue, which
 clock tree synthesis pads again in a layout, and the fast corner of the other
 units was not read.
 
-`make pnr` takes each unit through the OpenROAD flow from the one
-`syn/config.mk` and `syn/constraint.sdc`, and `make layout-table UNITS=...`
-reads each unit's final report into its row of the following table, with the
-slack at the slow (WC) and fast (BC) corners on extracted parasitics. Units
-past 40,000 cells are laid out at a reduced size or by submodule, as set in
-`syn/config.mk`: inr_bank at 64 slots, inr_alu at 4 lanes, inr_xbar with
-one-entry port queues, inr_ingress as inr_ingress_parse, inr_ingress_align and
-inr_ingress_release, and inr_egress as inr_egress_window (4 beats),
-inr_egress_pack, inr_egress_ctx, inr_egress_pending and inr_egress_done_queue.
-The logic around those submodules is not laid out: the ingress's header and
-fault queues (about 4,000 cells per ingress), and the egress port's and
-inr_egress's own logic (about 135,000 to 180,000 cells by a generic synthesis
-estimate). Every row below was laid out under the port budgets above, on this
-tree or on an earlier one in which the unit's own logic was the same, on eight
-threads (inr_alu on four), one layout at a time except that inr_alu and
-inr_egress_pack began while another unit was being routed.
+`make pnr` lays out every build in `PNR_BUILDS` of the Makefile in turn,
+each through the OpenROAD flow from the one `syn/config.mk` and
+`syn/constraint.sdc`. It goes on past a build that fails, prints each build's
+row of the following table from its final report (`syn/layout_table.py`),
+and fails at the end if any build failed or left no report. `make pnr
+UNIT=...` lays out one build, and `make layout-table UNITS=...` writes rows
+into this file. The slack is given at the slow (WC) and fast (BC) corners on
+extracted parasitics. Units past 40,000 cells are laid out at a reduced size
+or by part, as set in `syn/config.mk`: inr_bank at 64 slots, inr_alu at 4
+lanes, inr_xbar as inr_xbar_slice (each of its five identical slices holds
+the whole crossbar for a fifth of the beat), inr_ingress as
+inr_ingress_parse (which holds the header and fault queues),
+inr_ingress_align and inr_ingress_release, and inr_egress as
+inr_egress_window (4 beats), inr_egress_pack, inr_egress_ctx,
+inr_egress_pending and inr_egress_done_queue. Every cell of inr_xbar and
+inr_ingress is in one of these builds. The own logic of inr_egress_port and
+inr_egress is in none of them (see known issues). `syn/pnr.sh` runs the flow
+on every core unless `NUM_CORES` is set, with jemalloc preloaded where it is
+installed, because the detailed router of inr_fault on eight threads held
+6.8 GB at 30% of its first iteration under glibc's allocator, which keeps
+the memory that the router's workers free, and 3.0 GB under jemalloc. At
+present `make pnr` fails on inr_bank. Every row below was laid out under the
+port budgets above, on this tree or on an earlier one in which the unit's
+own logic was the same. inr_xbar_slice and inr_ingress_parse were laid out on
+this tree on four threads each, side by side and beside the full-design
+synthesis, and the other rows on eight threads (inr_alu on four), one layout
+at a time except that inr_alu and inr_egress_pack began while another unit
+was being routed.
 
 | Unit laid out by `make pnr UNIT=...` | Size | Cells | Area (um²) | Utilization | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -338,7 +351,7 @@ inr_egress_pack began while another unit was being routed.
 | inr_egress_done_queue | full | 4,856 | 693.5 | 40.5% | 0 | 0 | +196.1 ps | +99.6 ps | +552.7 ps | +15.5 ps | pass |
 | inr_ingress_align | full | 25,072 | 7,766.2 | 27.2% | 0 | 0 | +124.4 ps | +67.3 ps | +445.0 ps | +20.0 ps | pass |
 | inr_alu | NUM_LANES 4 | 14,784 | 2,035.6 | 42.2% | 0 | 0 | +36.0 ps | +57.9 ps | +490.5 ps | +16.2 ps | pass |
-| inr_ingress_parse | full | 23,846 | 3,251.5 | 49.5% | 0 | 0 | +206.5 ps | +100.4 ps | +517.5 ps | +14.4 ps | pass |
+| inr_ingress_parse | full | 26,151 | 3,702.5 | 47.8% | 0 | 0 | +177.6 ps | +99.7 ps | +493.5 ps | +8.2 ps | pass |
 | inr_track | full | 27,237 | 5,829.4 | 42.6% | 0 | 0 | +28.7 ps | +58.0 ps | +441.4 ps | +3.6 ps | pass |
 | inr_retx | full | 28,804 | 9,278.3 | 25.6% | 0 | 0 | +95.2 ps | +79.5 ps | +478.1 ps | +15.1 ps | pass |
 | inr_egress_pending | full | 4,162 | 4,596.6 | 26.0% | 0 | 0 | +385.1 ps | +69.4 ps | +595.3 ps | +8.9 ps | pass |
@@ -347,6 +360,7 @@ inr_egress_pack began while another unit was being routed.
 | inr_slot | full | 36,172 | 8,037.5 | 26.1% | 0 | 0 | +46.7 ps | +51.9 ps | +459.2 ps | +4.0 ps | pass |
 | inr_egress_window | WINDOW_BEATS 4 | 39,518 | 4,713.8 | 31.1% | 0 | 0 | +21.1 ps | +86.8 ps | +413.3 ps | +10.3 ps | pass |
 | inr_egress_pack | full | 33,596 | 4,457.0 | 42.7% | 0 | 0 | +108.5 ps | +66.4 ps | +526.0 ps | +13.6 ps | pass |
+| inr_xbar_slice | full | 23,805 | 3,164.6 | 45.9% | 0 | 0 | +166.9 ps | +92.7 ps | +507.6 ps | +13.2 ps | pass |
 
 inr_ctx, inr_slot, inr_retx, inr_ingress_align and inr_egress_pending are laid
 out at 25% utilization with the bank's 6 by 4 um macro halos and routing up to
@@ -362,7 +376,8 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout | inr_xbar and inr_bank at 64 slots are not laid out under the port budgets of this tree, so their boundaries are not signed off. Both pass unit synthesis under these budgets (unit synthesis table), and both ran out of the machine's memory in detailed routing under the earlier budgets. Under the earlier budgets: inr_xbar (one-entry queues, 90,269 cells after placement) finished global routing with no overflow and +324.4 ps setup slack at WC on global-routing parasitics. Its detailed routing, run alone on six threads, grew to 22.7 GB halfway through its first iteration (2,834 violations at that point) and was stopped before the machine's 24 GB ran out. Run again alone on two threads, it grew at the same rate, to 23.6 GB at 70% of its first iteration (5,288 violations), and was stopped the same way, so the memory is set by the design and not by the thread count. After these two attempts the crossbar is not laid out, and its best figure is the global routing above. A layout would need fewer port bits per unit, for example the crossbar split by lanes into slices that are laid out alone. `make pnr UNIT=inr_bank` at 64 slots (25% utilization, 6 by 4 um halo, routing up to M9), run on the bank before the previous release's allocation and event-register changes, finished global routing with no overflow, with WC setup +2.38 ps and BC hold +20.28 ps on global-routing parasitics, but detailed routing needed more than 13 GB and was stopped three times by the memory limit of a shared machine. On the previous release's tree, run alone on four threads with only test builds beside it, it finished global routing with no overflow and 70,193 cells, with WC setup slack of -7.7 ps on global-routing parasitics after repair (from the register that selects a macro row to the read word, a path made mostly of wire across the macro array), and detailed routing grew to 24.3 GB at a tenth of its first iteration and was ended by the machine's memory limit. After these two attempts the bank at 64 slots is not laid out, and its best figure is the earlier tree's +2.38 ps on global-routing parasitics. Closing it needs a register stage between the macro rows and the read word, and a detailed router run on fewer threads. The logic around the laid-out submodules of inr_ingress and inr_egress is not laid out |
+| Layout of inr_bank | `make pnr` fails, because inr_bank at 64 slots is not laid out. On this tree `make pnr UNIT=inr_bank` (four threads, jemalloc) finished global routing with -151.9 ps of WC setup slack after repair, on a path from a register-file macro's read data through the row multiplexer to the read-word register, 1,110 ps of it on the one wire from the macro's pin to the multiplexer. Its detailed routing held 16.6 GB at a tenth of its first iteration and was stopped with 2.4 GB of the machine's memory left. Earlier trees gave +2.38 ps and -7.7 ps WC setup on global-routing parasitics, and their detailed routing ran out of memory as well, on four threads and under glibc's allocator. Closing it needs the macro read data registered beside each macro row before the row multiplexer, which adds a cycle to the bank's read and so to its read-modify-write loop, and a detailed routing that fits the machine. No 64-slot bank layout exists, so the best figure is the earlier +2.38 ps on global-routing parasitics |
+| Layout of the egress glue | The own logic of inr_egress_port and of inr_egress is laid out in no build. Mapped to ASAP7 before buffering it is about 97,000 cells: 14,353 per port, most of them the port's output queue, and 39,949 in inr_egress. The port's logic joins its window, pack and send contexts, and inr_egress's logic joins the ports, through combinational paths (the beat issue, the packet arbitration, the read grant, the bind, the send-done and the control grant), so either part laid out as a block of its own has paths from inputs to outputs, which the half-period port budgets give no time. Covering it needs the whole of inr_egress in one layout, an assembled layout with the laid-out parts as abstracts, or registers on those paths, which would change the egress's cycle timing. The rest of inr_egress is laid out by part |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align and inr_egress_done_queue was still negative after padding (the BC hold of the units synthesized again on this tree was not read), which the layout pads again at clock tree synthesis |
 | Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
 | Clock skew, route and load between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted. Neither are the route between two units, the transition at a unit's inputs and the load on its outputs. The two half-period budgets add up to the whole period and leave nothing for the wire between units, and every unit is laid out with a zero-slew edge at each input and no load on each output, so a unit's layout counts neither the driver's delay into that wire nor the receiver's slower first stage (for example `o_timeout` of inr_csr into inr_retx, or `o_final` of inr_bank into inr_egress). `make synth` times the register-to-register paths across units in the full design with the receiving pins as load, but before placement, with ideal clocks and no wire load. No run measures the skew or the route between units, and no layout of the assembled design exists |
@@ -371,7 +386,7 @@ listed now.
 | inr_bank timing at 512 slots | The 512-slot bank is timed only before placement and without wire load, by `make synth UNIT=inr_bank` with the 64-slot setting taken out of `syn/config.mk`, on a tree before the narrowing flags, the RAM bypass and the merge turn were added. Its issue-stage address drives 4,096 beat-valid flops, 512 generations, the collision compare and the 608 word macros (631 macros in all), and no 512-slot layout exists. Those paths kept +829.7 ps or more after buffering, and their margin after placement is not known |
 | Cover-point sampling | The collision age is taken at the ingress handshakes, so a crossbar wait shifts it. Memory-error bins are sampled when the bench flips a bit, not when the design finds it. Retries used are read from the model. Each test writes its bins when cocotb cancels the test's tasks at its end, as cocotb 2.1 does for a passed and a failed test alike. A simulator that crashes writes no bins, and the cover-point report then fails on the missing file |
 | Verilator case-item coverage | Verilator 5.052 never counts a case item whose statement is a `return`, so the items of `format_of` and `elem_bytes_log2` stay unhit in the line figures although every type passes through them |
-| Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO proofs cover depths 2 to 4, the fault-queue and send-done proofs depths 2 and 4, and the pending-send proofs depths 2 to 4, not the shipped depths, and lanes 1 to 30 of the crossbar are compared only in simulation |
+| Formal depth | Twelve proofs are bounded (see Formal Proofs in the test plan of the Coonoor-INR Design Description), because PDR and k-induction did not close on them within ten to twenty minutes. The FIFO proofs cover depths 2 to 4, the fault-queue and send-done proofs depths 2 and 4, and the pending-send proofs depths 2 to 4, not the shipped depths, and of lanes 1 to 30 of the crossbar the proofs compare bit 0 alone, the other bits only in simulation |
 | Formal scope | The proofs take small sizes and narrower inputs than the specification in places, each stated in its harness: the track proof uses ranks 0 to 3 and one children mask per group, the retx proofs a 5- or 7-bit clock with fixed TIMEOUT and RETENTION, the bank proof an INT32 adder in place of lane 0 of the ALU, chains of at most two merges and no slot reuse, and the egress proofs a model of the ports. Most harnesses read the units with their own assertions left out, because read_slang rejects their implications. The retx harness's lateness check counts every cycle of a deadline's window in which an event is shown and keeps its count across re-arms, so its proofs allow more lateness than the specification. The exact bound is checked only in simulation, by the checker that the retx bench binds |
 | Words after a memory error | The flags and data of a word after an uncorrectable memory error are not specified, because the operation ends with the discard flag, and no bench checks them |
 | Send binding in the flag tests | The ports do not show when a send is bound. `top::test_flags_bound_during_merge` relies on stalled replays holding all eight send contexts, and no check confirms that a given trial's bind fell inside the merge |
