@@ -168,7 +168,7 @@ table.
 | Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (991 of 994), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 36 of the 38 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, m05 is proved equivalent by eqy, and m50 is waived because the reset value that it changes is never used (reason in the table) |
-| Full-design synthesis | `make synth` | 2,205,998 cells after buffering, 2,795 RAM macros, -6,073.5 ps setup before buffering, and +223.9 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception |
+| Full-design synthesis | `make synth` | 2,191,394 cells after buffering, 2,795 RAM macros, -6,279.4 ps setup before buffering, and +243.5 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception |
 | Layout | `make pnr` | Fails. Under the port budgets of this tree, 16 of its 17 builds (every unit and laid-out part except inr_bank) are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), inr_xbar as its slice and inr_ingress with every cell. inr_bank at 64 slots misses setup in global routing and its detailed routing needs more than the machine's memory, and the own logic of inr_egress_port and inr_egress is in no build (see known issues) |
 | Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
@@ -221,20 +221,20 @@ following table.
 | whole design | 786 of 793 (99.1%) | 991 of 994 (99.7%) |
 
 `make synth` synthesized the full design of this tree at 512 slots with the
-flow's area script, alone on eight threads of an 8-core machine. Yosys took 36
-minutes and the timing step 18 minutes, with a peak of 10.7 GB. The resizer
-buffered 682,061 high-fanout nets, the reset among them, with 277,463
-buffers. Before placement at the slow corner with a 1,739 ps clock and no
-wire load, the worst setup slack is -6,073.5 ps before buffering and +223.9 ps
-after it, and the worst hold slack is +69.6 ps at registers and +1.4 ps at
-outputs, so the design meets 575 MHz at this stage. The reset is timed with
-every other input, with no exception. The worst paths run from each egress
-port's `i_txN_tready` to its output queue (+223.9 ps, 19 levels), then come
-the reset gating of `o_axil_rvalid` (+288.6 ps, 7 levels) and the other
-AXI4-Lite handshakes, and a path from a bank's ALU input register to a
-beat-placement register of an egress window (+383.7 ps, 36 levels). The
-outputs are not padded for the hold margin of the port budgets, because the
-resizer's hold repair ran for more than half an hour on the full design
+flow's area script, on two threads beside the layouts of inr_xbar_slice and
+inr_ingress_parse. Yosys took 56 minutes (peak 6.4 GB) and the timing step
+about 27 minutes. The resizer inserted 283,557 buffers in 641,434
+high-fanout nets, the reset among them. Before placement at the slow corner
+with a 1,739 ps clock and no wire load, the worst setup slack is -6,279.4 ps
+before buffering and +243.5 ps after it, and the worst hold slack is +69.6 ps
+at registers and +1.4 ps at outputs, so the design meets 575 MHz at this
+stage. The reset is timed with every other input, with no exception. The
+worst paths run from each egress port's `i_txN_tready` to its output queue
+(+243.5 ps, 19 levels), then come the reset gating of `o_axil_bvalid`
+(+357.1 ps, 5 levels) and the other AXI4-Lite handshakes, and the ingresses'
+`i_rxN_tkeep` to the parse stage's ready register (+390.3 ps, 12 levels).
+The outputs are not padded for the hold margin of the port budgets, because
+the resizer's hold repair ran for more than half an hour on the full design
 without finishing its first pass and was stopped.
 
 The cells of each unit in the buffered netlist are listed in the following
@@ -242,19 +242,19 @@ table.
 
 | Unit in `make synth` | Instances | Cells | RAM macros |
 |---|---|---|---|
-| inr_bank | 4 | 702,685 | 2,524 |
-| inr_egress | 1 | 486,168 | 15 |
-| inr_alu | 4 | 469,275 | 0 |
-| inr_ingress | 4 | 311,900 | 184 |
-| inr_xbar | 1 | 100,218 | 0 |
-| inr_slot | 1 | 36,070 | 12 |
-| inr_retx | 1 | 29,112 | 20 |
-| inr_track | 1 | 26,518 | 8 |
+| inr_bank | 4 | 703,101 | 2,524 |
+| inr_egress | 1 | 469,878 | 15 |
+| inr_alu | 4 | 469,428 | 0 |
+| inr_ingress | 4 | 313,082 | 184 |
+| inr_xbar | 1 | 97,181 | 0 |
+| inr_slot | 1 | 39,092 | 12 |
+| inr_retx | 1 | 29,204 | 20 |
+| inr_track | 1 | 26,327 | 8 |
 | inr_fault | 1 | 26,224 | 0 |
-| inr_ctx | 1 | 12,163 | 32 |
-| inr_csr | 1 | 3,079 | 0 |
-| inr_top (buffers between units) | 1 | 2,586 | 0 |
-| Total | | 2,205,998 | 2,795 |
+| inr_ctx | 1 | 12,229 | 32 |
+| inr_csr | 1 | 3,032 | 0 |
+| inr_top (buffers between units) | 1 | 2,616 | 0 |
+| Total | | 2,191,394 | 2,795 |
 
 Every unit and the full design are constrained by the one
 `syn/constraint.sdc`. A data input and an output each have a maximum delay of
