@@ -192,11 +192,12 @@ outcome into the table.
 
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
-clean clone of this tree with an empty HOME, on eight otherwise idle cores, it
-took 1,138 s: `make lint` 28 s, `make elab` 83 s (in parallel), `make test`
-373 s (290 bench tests and 128 model tests passed, none failed), `make
-coverage-report` 5 s, `make formal` 539 s (34 tasks passed) and `make mutants`
-177 s (36 of 38 killed, m05 proved equivalent, m50 waived). A run limited to
+clean clone of this tree with an empty HOME, on eight cores with no other build running,
+it took about 1,450 s: `make lint` 36 s, `make elab` 119 s (in
+parallel), `make test` 574 s (290 bench tests and 128 model tests passed,
+none failed), `make coverage-report` 8 s, `make formal` 575 s (34 tasks
+passed) and `make mutants` 196 s (36 of 38 killed, m05 proved equivalent,
+m50 waived). A run limited to
 two cores (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier
 release with 55 fewer bench tests and 53 fewer model tests, took 3,587 s (59.8
 minutes).
