@@ -173,13 +173,10 @@ synth:
 netlist:
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) netlist
 
-# Layout builds of make pnr. Units past 40,000 cells are laid out at a reduced
-# size (set in syn/config.mk) or by part, and every part of them is listed.
-PNR_BUILDS ?= inr_csr inr_fault inr_ctx inr_slot inr_track inr_retx inr_alu inr_bank \
-              inr_xbar_slice \
-              inr_ingress_parse inr_ingress_align inr_ingress_release \
-              inr_egress_window inr_egress_pack inr_egress_ctx inr_egress_pending \
-              inr_egress_done_queue
+# Layout builds of make pnr: every unit, except those laid out by part, and
+# every part. Reduced sizes are set in syn/config.mk.
+SPLIT_UNITS := inr_xbar inr_ingress inr_egress
+PNR_BUILDS  ?= $(filter-out $(SPLIT_UNITS),$(UNITS)) $(PARTS)
 
 # Without UNIT on the command line, every build in turn. A build that fails
 # does not stop the ones after it, and the target fails at the end.
