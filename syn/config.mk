@@ -102,12 +102,15 @@ export GDS_ALLOW_EMPTY   = fake.*
 export HOLD_SLACK_MARGIN = 20
 
 ifeq ($(DESIGN_NAME),inr_bank)
-# At 35% the macros and their halos took about 70% of the core, and global
-# routing overflowed, so the core is grown to widen the channels
-export CORE_UTILIZATION  = 25
-# Every data pin of the register-file macros is on its left edge, so the
-# channels beside a macro are 12 um wide and those above and below 8 um
-export MACRO_PLACE_HALO  = 6 4
+# The macro placer spread the word RAM over the core and left long wires
+# from a macro to its row multiplexer, so syn/bank_macros.tcl places the
+# macros as an array instead, with each column's rows stacked, on a die
+# sized for that array. The macro placer then finds every macro fixed.
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 340.32 422.4
+export CORE_AREA           = 2.16 2.16 338.16 420.24
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/bank_macros.tcl
+export MACRO_PLACE_HALO    = 6 4
 # The macros block M1 to M4, which leaves only M6 to carry the word buses
 # across a macro row, so M8 and M9 are opened for routing. They have no
 # resistance or capacitance before extraction, and the final timing is
