@@ -503,12 +503,12 @@ module inr_egress
     end
 
     inr_egress_port #(
-        .PORT_ID     (port),
         .WINDOW_BEATS(WINDOW_BEATS),
         .POLL_DELAY  (POLL_DELAY)
     ) u_port (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_port_id   (PORT_W'(port)),
         .i_bind_valid(bind_port),
         .i_bind_req  (bind_req),
         .i_bind_late (bind_late),

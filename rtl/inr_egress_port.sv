@@ -6,12 +6,15 @@ module inr_egress_port
   import inr_pkg::*;
   import inr_egress_pkg::*;
 #(
-    parameter int PORT_ID      = 0,
     parameter int WINDOW_BEATS = 8,
     parameter int POLL_DELAY   = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // The port number is a pin rather than a parameter, so that one layout
+    // of the port serves all four. inr_egress ties it to a constant.
+    input logic [PORT_W-1:0] i_port_id,
 
     // Binding
     input  logic      [  CTX_PER_PORT-1:0] i_bind_valid,
@@ -267,7 +270,7 @@ module inr_egress_port
     if (rd_take) begin
       rd_r.slot <= rd_slot;
       rd_r.beat <= rd_beat;
-      rd_r.tag  <= {rd_sel, PORT_W'(PORT_ID)};
+      rd_r.tag  <= {rd_sel, i_port_id};
       rd_bank_r <= bank_of(rd_slot, rd_beat);
     end
   end
@@ -289,7 +292,7 @@ module inr_egress_port
   always_comb begin
     rsp = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      rsp_hit[bank] = i_rsp_valid[bank] && i_rsp[bank].tag[PORT_W-1:0] == PORT_W'(PORT_ID);
+      rsp_hit[bank] = i_rsp_valid[bank] && i_rsp[bank].tag[PORT_W-1:0] == i_port_id;
       if (rsp_hit[bank]) rsp = rsp | i_rsp[bank];
     end
   end

@@ -14,12 +14,13 @@ module inr_egress_port
   import inr_pkg::*;
   import inr_egress_pkg::*;
 #(
-    parameter int PORT_ID      = 0,
     parameter int WINDOW_BEATS = 8,
     parameter int POLL_DELAY   = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    input logic [PORT_W-1:0] i_port_id,
 
     // Binding
     input  logic      [  CTX_PER_PORT-1:0] i_bind_valid,
@@ -103,7 +104,7 @@ module inr_egress_port
   // of its own bank's response. Undriven signals would not do, because the
   // reader folds them to constants.
   assign free_bits = i_rsp;
-  assign choice = choice_t'(free_bits[PORT_ID*$bits(rdrsp_t)+:$bits(choice_t)]);
+  assign choice = choice_t'(free_bits[i_port_id*$bits(rdrsp_t)+:$bits(choice_t)]);
 
   // ============================================================================
   // Contexts
