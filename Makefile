@@ -17,7 +17,9 @@ UNITS    := inr_alu inr_bank inr_ingress inr_xbar inr_egress inr_ctx inr_slot \
 PARTS    := inr_ingress_parse inr_ingress_align inr_ingress_release \
             inr_egress_window inr_egress_pack inr_egress_ctx inr_egress_pending \
             inr_egress_done_queue inr_xbar_slice
-BUILDS   := inr_top $(UNITS) $(PARTS)
+# Laid out around laid-out parts, taken as hard blocks
+ASSEMBLED := inr_egress_port inr_egress
+BUILDS   := inr_top $(UNITS) $(PARTS) $(filter-out $(UNITS),$(ASSEMBLED))
 
 export TMPDIR := /tmp
 
@@ -174,9 +176,12 @@ netlist:
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) netlist
 
 # Layout builds of make pnr: every unit, except those laid out by part, and
-# every part. Reduced sizes are set in syn/config.mk.
+# every part, then the egress assembled from its laid-out parts. An
+# assembled build takes the abstracts of the builds before it as hard
+# blocks, and fails if one of them is missing. Reduced sizes and the blocks
+# are set in syn/config.mk.
 SPLIT_UNITS := inr_xbar inr_ingress inr_egress
-PNR_BUILDS  ?= $(filter-out $(SPLIT_UNITS),$(UNITS)) $(PARTS)
+PNR_BUILDS  ?= $(filter-out $(SPLIT_UNITS),$(UNITS)) $(PARTS) $(ASSEMBLED)
 
 # Without UNIT on the command line, every build in turn. A build that fails
 # does not stop the ones after it, and the target fails at the end.

@@ -38,19 +38,65 @@ endif
 # ==============================================================================
 
 # inr_ingress is laid out as inr_ingress_parse, inr_ingress_align and
-# inr_ingress_release, and inr_egress as inr_egress_window, inr_egress_pack,
-# inr_egress_ctx, inr_egress_pending and inr_egress_done_queue, each from a
-# list of its own. The logic of inr_egress and inr_egress_port around these
-# submodules is not laid out.
+# inr_ingress_release, each from a list of its own.
 # inr_xbar is laid out as inr_xbar_slice, whose default width is that of each
 # of its five equal slices. inr_xbar only wires the slices together.
+# inr_egress is laid out from inr_egress_window, inr_egress_pack,
+# inr_egress_ctx, inr_egress_pending and inr_egress_done_queue, each from a
+# list of its own, and then assembled in two levels of hard blocks below.
+
+# ==============================================================================
+# Hard blocks
+# ==============================================================================
+
+# Each block is taken from the abstract that its own layout leaves beside its
+# results: a LEF, a Liberty model per corner and the GDS. HARD_BLOCKS set
+# empty in the environment synthesizes either unit whole.
+ifeq ($(DESIGN_NAME),inr_egress_port)
+HARD_BLOCKS ?= inr_egress_window inr_egress_pack inr_egress_ctx
+endif
+ifeq ($(DESIGN_NAME),inr_egress)
+HARD_BLOCKS ?= inr_egress_port inr_egress_pending inr_egress_done_queue
+endif
+
+# The blocks below the port were laid out with a four-beat window
+ifneq ($(HARD_BLOCKS),)
+export VERILOG_TOP_PARAMS = WINDOW_BEATS 4
+endif
+
+BLOCK_HOME    ?= $(abspath $(WORK_HOME)/..)
+BLOCK_RESULTS  = $(foreach block,$(HARD_BLOCKS),$(BLOCK_HOME)/$(block)/results/$(PLATFORM)/$(block)/base/$(block))
+BLOCK_LEFS     = $(addsuffix .lef,$(BLOCK_RESULTS))
+BLOCK_WC_LIBS  = $(addsuffix _WC.lib,$(BLOCK_RESULTS))
+BLOCK_BC_LIBS  = $(addsuffix _BC.lib,$(BLOCK_RESULTS))
+BLOCK_MISSING  = $(filter-out $(wildcard $(BLOCK_LEFS) $(BLOCK_WC_LIBS) $(BLOCK_BC_LIBS)), \
+                   $(BLOCK_LEFS) $(BLOCK_WC_LIBS) $(BLOCK_BC_LIBS))
+ifneq ($(BLOCK_MISSING),)
+$(error $(DESIGN_NAME) needs the abstracts of its blocks, and these are missing: $(BLOCK_MISSING))
+endif
+
+# The blocks' models are kept out of synthesis, which takes each block as a
+# black box from its RTL. The slang front end gives such an instance every
+# parameter and generate index of the module's body, and the hierarchy check
+# fails on those that a Liberty cell of the same name lacks. The netlist
+# reader rejects them too, so they are removed after the check.
+export SYNTH_BLACKBOXES = $(HARD_BLOCKS)
+ifneq ($(HARD_BLOCKS),)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/hard_blocks.tcl
+endif
+
+# A block without its GDS fails the final merge
+export ADDITIONAL_GDS = $(foreach result,$(BLOCK_RESULTS),$(dir $(result))6_final.gds)
 
 # ==============================================================================
 # Register-file macros behind inr_ram_1r1w
 # ==============================================================================
 
-export ADDITIONAL_LEFS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/fakeregfile_$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(macro).lib)
+REGFILES     := 128x64 64x64 32x46
+REGFILE_LIBS  = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(macro).lib)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lef/fakeregfile_$(macro).lef) $(BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(REGFILE_LIBS)
 
 # ==============================================================================
 # Units kept as modules in the full design
@@ -84,8 +130,8 @@ export ADDER_MAP_FILE     =
 
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(REGFILE_LIBS) $(BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(REGFILE_LIBS) $(BLOCK_BC_LIBS)
 
 # ==============================================================================
 # Floorplan and placement
@@ -146,4 +192,30 @@ endif
 
 ifeq ($(DESIGN_NAME),inr_egress_window)
 export CORE_UTILIZATION = 25
+endif
+
+# ==============================================================================
+# Units assembled from hard blocks
+# ==============================================================================
+
+# The blocks bring their power on M6 stripes, which the block grid of the
+# platform joins to the stripes of the parent. That grid puts a ring around
+# the core, which needs a wider margin to the die edge than the default.
+ifneq ($(HARD_BLOCKS),)
+export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN         = 3
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/place_blocks.tcl
+endif
+
+# Both parents have about as many port bits as the window, and most of them
+# run to block pins on M4 to M7 at every track. The blocks obstruct M1 to M7,
+# so M8 and M9 are opened to cross them, and the halos leave channels for
+# the wires that fan in to the block edges.
+ifneq ($(filter inr_egress_port inr_egress,$(DESIGN_NAME)),)
+export IO_PLACER_H       = M4 M6
+export IO_PLACER_V       = M5 M7
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION  = 30
+export MACRO_PLACE_HALO  = 8 8
+export MAX_ROUTING_LAYER = M9
 endif

@@ -60,6 +60,9 @@ cd "$work"
 case "${1:-layout}" in
   layout)
     flow finish
+    # The abstract is written before the check, so that a parent can be
+    # assembled and timed on a block that misses its own port budgets
+    flow generate_abstract
     check final
     ;;
   synth)
