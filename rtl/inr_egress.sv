@@ -444,11 +444,12 @@ module inr_egress
     end
   end
 
-  // Lowest port first
+  // Lowest port first. A port wants the packet whether or not one is
+  // staged, so only a staged packet is granted.
   always_comb begin
     ctrl_grant = '0;
     for (int port = PORTS - 1; port >= 0; port--) begin
-      if (ctrl_want[port]) ctrl_grant = PORTS'(1) << port;
+      if (ctrl_staged_valid_r && ctrl_want[port]) ctrl_grant = PORTS'(1) << port;
     end
   end
 
@@ -667,8 +668,8 @@ module inr_egress
   a_ctrl_one_taker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ctrl_grant));
 
-  a_ctrl_want_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |ctrl_want |-> ctrl_staged_valid_r);
+  a_ctrl_grant_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |ctrl_grant |-> ctrl_staged_valid_r);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_rd_check
     a_rd_hold :

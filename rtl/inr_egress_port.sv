@@ -324,6 +324,8 @@ module inr_egress_port
   logic                   arb_any;
   logic [  CTX_SEL_W-1:0] arb_ctx_winner;
   logic                   arb_ctx_any;
+  logic                   ctrl_first;
+  logic                   ctrl_offer;
   logic                   ctrl_turn;
 
   // A slot beat of the packet fills 1, 2 or 4 quarters of an output beat,
@@ -362,9 +364,11 @@ module inr_egress_port
     arb_any                   = 1'b0;
     arb_ctx_winner            = '0;
     arb_ctx_any               = 1'b0;
+    ctrl_first                = 1'b0;
     candidate                 = arb_last_r;
     for (int step = 0; step <= CTX_PER_PORT; step++) begin
       candidate = (candidate == ARB_CTRL) ? '0 : candidate + 1'b1;
+      if (candidate == ARB_CTRL && !arb_ctx_any) ctrl_first = 1'b1;
       if (arb_request[candidate] && !arb_any) begin
         arb_winner = candidate;
         arb_any    = 1'b1;
@@ -379,8 +383,13 @@ module inr_egress_port
   // A control turn that falls while the narrowing stages are busy idles the
   // port until they drain. A context started in its place would take the turn
   // at every boundary after a narrow packet and starve the control queue.
+  // The want is the turn that a control packet would have if one were
+  // offered, so that it does not follow i_ctrl_valid in the same cycle.
+  // inr_egress grants only an offered packet, and with one offered the
+  // offer and the turn are the same.
+  assign ctrl_offer = !active_r && credit && ctrl_first;
   assign ctrl_turn = arb_any && arb_winner == ARB_CTRL;
-  assign o_ctrl_want = ctrl_turn && !narrow_busy;
+  assign o_ctrl_want = ctrl_offer && !narrow_busy;
   assign ctrl_issue = o_ctrl_want && i_ctrl_grant;
   assign arb_ctx = ctrl_turn ? o_ctrl_want && !i_ctrl_grant && arb_ctx_any : arb_any;
   assign arb_sel = ctrl_turn ? arb_ctx_winner : arb_winner[CTX_SEL_W-1:0];
@@ -573,6 +582,9 @@ module inr_egress_port
 
   a_ctrl_one_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_issue |-> !active_r);
+
+  a_ctrl_offer_is_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_valid |-> ctrl_offer == ctrl_turn);
 
   a_ctrl_behind_narrow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl_want |-> !narrow_busy);
