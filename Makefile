@@ -198,9 +198,11 @@ else
 	BUILD=$(abspath $(BUILD)) syn/pnr.sh $(UNIT) layout
 endif
 
-# README layout rows of the units named in UNITS, from their reports
+# README layout rows of the builds named in UNITS, or of every layout build,
+# from their reports
 layout-table:
-	$(PYTHON) syn/layout_table.py --build $(BUILD) --readme README.md $(UNITS)
+	$(PYTHON) syn/layout_table.py --build $(BUILD) --readme README.md \
+	  $(if $(filter command line,$(origin UNITS)),$(UNITS),$(PNR_BUILDS))
 
 include syn/netlist.mk
 

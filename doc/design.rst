@@ -1719,8 +1719,8 @@ time-out       The wall-clock limit ran out. This is no kill                   F
 line gone      The old text is no longer found. The row is to be removed       Fails
 no baseline    The named test does not pass on the unchanged tree, so the      Fails
                mutant is not run
-known issue    As no baseline, for a test that the README lists as a known     Passes
-               issue
+known issue    As no baseline, for a test listed under Known issues in the     Passes
+               repository overview
 =============  ==============================================================  =========
 
 A survivor fails every run until a new test that its row then names catches
@@ -1734,18 +1734,19 @@ its reason in the status column, and a run with more fails. ``make mutants``
 runs every row, and ``dv/mutants/run.py --record`` also writes each result
 into the outcome column.
 
-The table holds 34 rows, 20 of control and 14 of data path. Of these, 30
-are from the shares, four control rows of inr_retx and inr_track were drawn
-with ``--since``, and one ALU row was removed when its line was gone. Row m09
-had been removed as gone when only the spacing of its line changed, and was
-put back once the run's whitespace-blind match found its text. The outcome
-column gives 33 rows killed and m05 proved equivalent, with node_any and
-node_count unmatched. No row has survived and none is waived.
+The table holds 38 rows, 22 of control and 16 of data path. Thirty are from
+the shares, the others were drawn later with ``--since``, and one ALU row was
+removed when its line was gone. Row m09 had been removed as gone when only
+the spacing of its line changed, and was put back once the run's
+whitespace-blind match found its text. Row m05 is proved equivalent, with
+node_any and node_count unmatched, m50 is waived for the reason in its row,
+and every other row is killed by ``make mutants``. The outcome column was
+last written before rows m47 to m52 were added, so it is blank for them.
 
 Budgets
 =======
 
-The throughput and latency targets, and the figures measured for them, are in
-the README's results table. The latency is budgeted as about 10 cycles
-for header checks and the event pipeline, 2 for the crossbar, 14 in the bank
-and 5 in the egress.
+The throughput and latency targets, and the figures measured for them, are
+listed under Results in the repository overview. The latency is budgeted as
+about 10 cycles for header checks and the event pipeline, 2 for the crossbar,
+14 in the bank and 5 in the egress.

@@ -10,7 +10,7 @@ Review
 The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
-budgets. Findings 11 to 16 came from a second reading of the plan, and
+budgets. Findings 11 to 16 came from a second reading of the architecture, and
 findings 17 to 20 from the Murphi model of the retransmission protocol.
 Findings 21 to 27 came from the pipeline model, from the top-level tests of
 retransmission, formats and faults, and from reading the changes of this

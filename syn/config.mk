@@ -119,8 +119,9 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# The area script maps inr_xbar to the same slack within 6 ps in half the
-# time of the speed script, which spent 2 h 6 min on the full design
+# The area script mapped inr_xbar, before it was built from slices, to the
+# same slack within 6 ps in half the time of the speed script, which spent
+# 2 h 6 min on the full design
 export ABC_AREA           = 1
 export ADDER_MAP_FILE     =
 

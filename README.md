@@ -108,7 +108,8 @@ below.
   unit, and the test plan.
 - Coonoor-INR Design Review Findings (`doc/design_review.rst`): the review
   findings, their fixes and the tests that cover them.
-- `model/README.rst`: the Murphi models of the protocol and the event pipeline.
+- Coonoor-INR Protocol and Pipeline Models (`model/README.rst`): the Murphi
+  models of the protocol and the event pipeline.
 - `sw/inr_regs.h`: the register map for software, checked against the
   specification by the csr bench.
 - `dv/tests/cases`: the models' counterexamples, replayed by
@@ -162,17 +163,17 @@ table.
 
 | Check | Make target | Result |
 |---|---|---|
-| Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 8 submodules laid out alone, with the waivers and their reasons in `rtl/inr_lint.vlt` |
+| Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 10 submodules laid out alone or assembled, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
 | Tests | `make test` | 290 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
 | Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (991 of 994), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 36 of the 38 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, m05 is proved equivalent by eqy, and m50 is waived because the reset value that it changes is never used (reason in the table) |
 | Full-design synthesis | `make synth` | 2,191,394 cells after buffering, 2,795 RAM macros, -6,279.4 ps setup before buffering, and +243.5 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception |
-| Layout | `make pnr` | Fails. Under the port budgets of this tree, 16 of its 17 builds (every unit and laid-out part except inr_bank) are routed with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), inr_xbar as its slice and inr_ingress with every cell. inr_bank at 64 slots misses setup in global routing and its detailed routing needs more than the machine's memory, and the own logic of inr_egress_port and inr_egress is in no build (see known issues) |
-| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
+| Layout | `make pnr` | Fails. Of its 19 builds, the 16 units and parts other than inr_bank were routed under the port budgets with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), inr_xbar as its slice and inr_ingress with every cell. inr_bank at 64 slots meets setup and hold in global routing but its detailed routing needs more than the machine's memory, and the two builds that assemble the egress from its laid-out parts have not been run to completion (see known issues) |
+| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, the crossbar's slices, the ingress queues held in the parse stage, the egress port number taken as a pin and the egress control want, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
 | X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
-| Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in `model/README.rst` |
+| Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in Coonoor-INR Protocol and Pipeline Models |
 
 `make test` runs each unit's bench under `dv/` (`alu`, `bank`, `ingress`,
 `xbar`, `egress`, `pipe` for inr_ctx, inr_slot and inr_track together,
@@ -277,11 +278,9 @@ path's own delay.
 Each unit synthesized alone under these budgets gives the figures of the
 following table, before placement at WC with no wire load. Setup is given
 before and after the resizer's buffering and hold padding, and hold after
-padding. inr_ctx, inr_slot, inr_ingress_parse, inr_ingress_release,
-inr_xbar_slice, inr_egress_window, inr_egress_pack, inr_bank and inr_alu were
-measured on this tree, and the
-other units on earlier trees in which their own logic was the same as in this
-one.
+padding. inr_ingress_parse, inr_xbar_slice and inr_bank were measured on
+this tree, and the other units on earlier trees in which their own logic was
+the same as in this one.
 
 | Unit synthesized by `make synth UNIT=...` | Size | Cells | RAM macros | Setup before buffering | Setup | Hold | Worst path |
 |---|---|---|---|---|---|---|---|
@@ -329,14 +328,22 @@ the whole crossbar for a fifth of the beat), inr_ingress as
 inr_ingress_parse (which holds the header and fault queues),
 inr_ingress_align and inr_ingress_release, and inr_egress as
 inr_egress_window (4 beats), inr_egress_pack, inr_egress_ctx,
-inr_egress_pending and inr_egress_done_queue. Every cell of inr_xbar and
-inr_ingress is in one of these builds. The own logic of inr_egress_port and
-inr_egress is in none of them (see known issues). `syn/pnr.sh` runs the flow
+inr_egress_pending and inr_egress_done_queue. The own logic of the egress
+is laid out by two assembled builds that follow the parts:
+inr_egress_port takes its window, pack and two send contexts as hard blocks,
+and inr_egress takes its four ports, the pending sends and the send-done
+queue. Each hard block is read from the abstract that its own layout writes
+(a LEF, and a Liberty model per corner from the routed block), so the paths
+through the glue are timed with the blocks' own arcs, and an assembled build
+stops at once if an abstract it needs is missing. Every cell of inr_xbar,
+inr_ingress and inr_egress is in one of these builds. The 64-slot bank's
+macros are placed as an array by `syn/bank_macros.tcl`. `syn/pnr.sh` runs the flow
 on every core unless `NUM_CORES` is set, with jemalloc preloaded where it is
 installed, because the detailed router of inr_fault on eight threads held
 6.8 GB at 30% of its first iteration under glibc's allocator, which keeps
 the memory that the router's workers free, and 3.0 GB under jemalloc. At
-present `make pnr` fails on inr_bank. Every row below was laid out under the
+present `make pnr` fails on inr_bank, and the assembled egress builds have
+not been run to completion. Every row below was laid out under the
 port budgets above, on this tree or on an earlier one in which the unit's
 own logic was the same. inr_xbar_slice and inr_ingress_parse were laid out on
 this tree on four threads each, side by side and beside the full-design
@@ -377,8 +384,8 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout of inr_bank | `make pnr` fails, because inr_bank at 64 slots is not laid out. On this tree `make pnr UNIT=inr_bank` (four threads, jemalloc) finished global routing with -151.9 ps of WC setup slack after repair, on a path from a register-file macro's read data through the row multiplexer to the read-word register, 1,110 ps of it on the one wire from the macro's pin to the multiplexer. Its detailed routing held 16.6 GB at a tenth of its first iteration and was stopped with 2.4 GB of the machine's memory left. Earlier trees gave +2.38 ps and -7.7 ps WC setup on global-routing parasitics, and their detailed routing ran out of memory as well, on four threads and under glibc's allocator. Closing it needs the macro read data registered beside each macro row before the row multiplexer, which adds a cycle to the bank's read and so to its read-modify-write loop, and a detailed routing that fits the machine. No 64-slot bank layout exists, so the best figure is the earlier +2.38 ps on global-routing parasitics |
-| Layout of the egress glue | The own logic of inr_egress_port and of inr_egress is laid out in no build. Mapped to ASAP7 before buffering it is about 97,000 cells: 14,353 per port, most of them the port's output queue, and 39,949 in inr_egress. The port's logic joins its window, pack and send contexts, and inr_egress's logic joins the ports, through combinational paths (the beat issue, the packet arbitration, the read grant, the bind, the send-done and the control grant), so either part laid out as a block of its own has paths from inputs to outputs, which the half-period port budgets give no time. Covering it needs the whole of inr_egress in one layout, an assembled layout with the laid-out parts as abstracts, or registers on those paths, which would change the egress's cycle timing. The rest of inr_egress is laid out by part |
+| Layout of inr_bank | `make pnr` fails, because inr_bank at 64 slots is not laid out. Its macros are now placed as an array by `syn/bank_macros.tcl` (each column's four rows stacked, on a 340 by 422 um die), and on this tree `make pnr UNIT=inr_bank` finished global routing with no overflow and, after repair, +0.03 ps of WC setup slack and +11.2 ps of WC hold slack, the worst setup path ending at an ALU output port (`o_alu_data`). With the macro placer's floorplan the same step had left -151.9 ps, 1,110 ps of it on the one wire from a macro's read data to its row multiplexer. Detailed routing does not fit the machine. On four threads under jemalloc it held 17.9 GB at a tenth of its first iteration and 21.3 GB near a third, and was stopped with 1.8 GB of memory left. On two threads it held 17.5 GB at a tenth and 20.1 GB near a third, so the memory does not come from the router's threads. DRT_RESULT No extracted figure exists, so the best figure is +0.03 ps of WC setup slack on global-routing parasitics |
+| Layout of the egress glue | The builds inr_egress_port and inr_egress, which assemble the egress from its laid-out parts, have not been run to completion, because the 64-slot bank's layout took the machine's memory and time. One trial ran on an earlier form of this tree: inr_egress_port (19,052 cells besides its four blocks) was synthesized and placed on two threads in 87 minutes with a peak of 1.6 GB, against the abstract of a routed inr_egress_ctx and abstracts of inr_egress_window and inr_egress_pack taken after pin placement, before their cells were placed. Its synthesis check failed with -255.6 ps of WC setup slack. The failing paths run from the port's inputs through its own logic into a block's input pin: the read-back responses through the response select into the window's response pins (-240.6 ps, 8 levels), the event match into the window's event valid pins (-133.4 ps), and the control valid to `o_ctrl_want` (-193.3 ps), which no longer exists on this tree. A path from `i_evt` straight to the window's pin, with no logic between, missed by 91.9 ps, so these early abstracts make a block's input pins slower than its routed layout does, and the figures show where the glue lies on a budgeted path rather than its final margin. Closing the rest needs the response select and event match moved into the blocks or registered, which would change the egress's cycle timing |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align and inr_egress_done_queue was still negative after padding (the BC hold of the units synthesized again on this tree was not read), which the layout pads again at clock tree synthesis |
 | Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
 | Clock skew, route and load between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted. Neither are the route between two units, the transition at a unit's inputs and the load on its outputs. The two half-period budgets add up to the whole period and leave nothing for the wire between units, and every unit is laid out with a zero-slew edge at each input and no load on each output, so a unit's layout counts neither the driver's delay into that wire nor the receiver's slower first stage (for example `o_timeout` of inr_csr into inr_retx, or `o_final` of inr_bank into inr_egress). `make synth` times the register-to-register paths across units in the full design with the receiving pins as load, but before placement, with ideal clocks and no wire load. No run measures the skew or the route between units, and no layout of the assembled design exists |
