@@ -384,7 +384,7 @@ listed now.
 
 | Item | Reason |
 |---|---|
-| Layout of inr_bank | `make pnr` fails, because inr_bank at 64 slots is not laid out. Its macros are now placed as an array by `syn/bank_macros.tcl` (each column's four rows stacked, on a 340 by 422 um die), and on this tree `make pnr UNIT=inr_bank` finished global routing with no overflow and, after repair, +0.03 ps of WC setup slack and +11.2 ps of WC hold slack, the worst setup path ending at an ALU output port (`o_alu_data`). With the macro placer's floorplan the same step had left -151.9 ps, 1,110 ps of it on the one wire from a macro's read data to its row multiplexer. Detailed routing does not fit the machine. On four threads under jemalloc it held 17.9 GB at a tenth of its first iteration and 21.3 GB near a third, and was stopped with 1.8 GB of memory left. On two threads it held 17.5 GB at a tenth and 20.1 GB near a third, so the memory does not come from the router's threads. DRT_RESULT No extracted figure exists, so the best figure is +0.03 ps of WC setup slack on global-routing parasitics |
+| Layout of inr_bank | `make pnr` fails, because inr_bank at 64 slots is not laid out. Its macros are placed as an array by `syn/bank_macros.tcl` (each column's four rows stacked, on a 340 by 422 um die), and on this tree `make pnr UNIT=inr_bank` finished global routing with no overflow and, after repair, +0.03 ps of WC setup slack and +11.2 ps of WC hold slack, the worst setup path ending at an ALU output port (`o_alu_data`). With the macro placer's floorplan the same step had left -151.9 ps, 1,110 ps of it on the one wire from a macro's read data to its row multiplexer. Detailed routing does not fit the machine. On four threads under jemalloc it held 17.9 GB at a tenth of its first iteration and 21.3 GB near a third, and was stopped with 1.8 GB of memory left. On two threads, alone on the machine, it held 17.5 GB at a tenth and 20.1 GB near a third, and was stopped past 40% of its first iteration at 21.2 GB with 2.4 GB left and 8,872 violations open, so the memory does not come from the router's threads. No extracted figure exists, so the best figure is +0.03 ps of WC setup slack on global-routing parasitics |
 | Layout of the egress glue | The builds inr_egress_port and inr_egress, which assemble the egress from its laid-out parts, have not been run to completion, because the 64-slot bank's layout took the machine's memory and time. One trial ran on an earlier form of this tree: inr_egress_port (19,052 cells besides its four blocks) was synthesized and placed on two threads in 87 minutes with a peak of 1.6 GB, against the abstract of a routed inr_egress_ctx and abstracts of inr_egress_window and inr_egress_pack taken after pin placement, before their cells were placed. Its synthesis check failed with -255.6 ps of WC setup slack. The failing paths run from the port's inputs through its own logic into a block's input pin: the read-back responses through the response select into the window's response pins (-240.6 ps, 8 levels), the event match into the window's event valid pins (-133.4 ps), and the control valid to `o_ctrl_want` (-193.3 ps), which no longer exists on this tree. A path from `i_evt` straight to the window's pin, with no logic between, missed by 91.9 ps, so these early abstracts make a block's input pins slower than its routed layout does, and the figures show where the glue lies on a budgeted path rather than its final margin. Closing the rest needs the response select and event match moved into the blocks or registered, which would change the egress's cycle timing |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align and inr_egress_done_queue was still negative after padding (the BC hold of the units synthesized again on this tree was not read), which the layout pads again at clock tree synthesis |
 | Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
