@@ -166,13 +166,13 @@ table.
 | Lint | `make lint` | Verilator `-Wall` and slang pass on the full design, its 11 units and the 10 submodules laid out alone or assembled, with the waivers and their reasons in `rtl/inr_lint.vlt` |
 | Elaboration | `make elab` | Yosys finds no latch, combinational loop, undriven or multiply driven net in the full design |
 | Tests | `make test` | 290 bench tests and 128 model tests pass, none fail, every simulation starting from random flop and memory contents drawn from its seed |
-| Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (991 of 994), all 202 cover-point bins hit |
+| Coverage | `make coverage-report` | 99.1% of line points (786 of 793) and 99.7% of branch points (993 of 996), all 202 cover-point bins hit |
 | Formal | `make formal` | 34 SymbiYosys tasks pass (30 proofs and four cover runs), at the sizes, modes and bounded depths given in the test plan of the Coonoor-INR Design Description |
 | Mutants | `make mutants` | 36 of the 38 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) are killed, m05 is proved equivalent by eqy, and m50 is waived because the reset value that it changes is never used (reason in the table) |
 | Full-design synthesis | `make synth` | 2,191,394 cells after buffering, 2,795 RAM macros, -6,279.4 ps setup before buffering, and +243.5 ps setup and +69.6 ps hold at WC before placement once buffered, with the reset timed and no timing exception |
 | Layout | `make pnr` | Fails. Of its 19 builds, the 16 units and parts other than inr_bank were routed under the port budgets with no open net, no router DRC violation and positive setup and hold slack at WC and BC (below), inr_xbar as its slice and inr_ingress with every cell. inr_bank at 64 slots meets setup and hold in global routing but its detailed routing needs more than the machine's memory, and the two builds that assemble the egress from its laid-out parts have not been run to completion (see known issues) |
-| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made for the previous release, and not made again on this tree, whose logic differs from it in inr_fault's ingress buffers, the crossbar's slices, the ingress queues held in the parse stage, the egress port number taken as a pin and the egress control want, inr_csr's CONFIG slot count and the registered boundaries of inr_ctx, inr_slot, inr_ingress_release, inr_egress_window, inr_egress_pack, inr_bank and inr_alu (64 slots, four-beat egress windows, 1,453,312 cells including 649 RAM macros, 30 minutes), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 354 s to compile and 877 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists and failed on a netlist with every AND2 changed to an OR2 |
-| X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (7 minutes, 15.9 GB). With `RESET_CYCLES=0` it fails with all 16 of them unknown. It also passes on the inr_csr netlist, and fails there when reset is held for no cycle |
+| Netlist test | `make netlist-test NETLIST=...` | `top::test_short_reduction` passes on the netlist of `make netlist UNIT=inr_top TOP_SIZE=reduced` made from this tree (64 slots, four-beat egress windows, 1,449,753 cells including 649 RAM macros, 38 minutes and 5.7 GB on four threads), in Icarus with the ASAP7 cell models and the project's macro models. Its 3,276 ns of simulated time (1,884 clock periods) took 390 s to compile and 1,054 s to simulate, with a peak of 15.9 GB. `top::test_root_reduction` (3,768 cycles) ran on an earlier netlist for 1 hour 42 minutes without reaching its end and was stopped. The csr and fault unit tests passed on those units' netlists of an earlier tree and failed on a netlist with every AND2 changed to an OR2 |
+| X-start reset | `make xstart NETLIST=... UNIT=...` | Passes on the same netlist of inr_top: started with every flop and memory at X in Icarus and held in reset for one cycle, every TVALID, TREADY, AXI4-Lite ready, valid and response signal and the interrupt is known in the 16 cycles that follow (9 minutes, 15.9 GB). On the netlist of an earlier tree it failed with `RESET_CYCLES=0`, with all 16 of them unknown, and that run was not repeated on this tree. It also passes on the inr_csr netlist of an earlier tree, and fails there when reset is held for no cycle |
 | Protocol models | `make model` | Both Murphi models pass on this tree with no counterexample: the protocol model in 2,440,078 states (98 s) and the pipeline model in 2,755,075 states (28 s), on two threads each. The sizes and what the models leave out are in Coonoor-INR Protocol and Pipeline Models |
 
 `make test` runs each unit's bench under `dv/` (`alu`, `bank`, `ingress`,
@@ -194,9 +194,9 @@ outcome into the table.
 `.ci/run` runs `make elab` beside lint and the tests, then the coverage
 report, `make formal` and `make mutants`, all on the coverage builds. On a
 clean clone of this tree with an empty HOME, on eight cores with no other build running,
-it took about 1,450 s: `make lint` 36 s, `make elab` 119 s (in
-parallel), `make test` 574 s (290 bench tests and 128 model tests passed,
-none failed), `make coverage-report` 8 s, `make formal` 575 s (34 tasks
+it took about 1,430 s: `make lint` 36 s, `make elab` 114 s (in
+parallel), `make test` 549 s (290 bench tests and 128 model tests passed,
+none failed), `make coverage-report` 7 s, `make formal` 618 s (34 tasks
 passed) and `make mutants` 196 s (36 of 38 killed, m05 proved equivalent,
 m50 waived). A run limited to
 two cores (`JOBS=2 taskset -c 0,1 .ci/run`), on a clean clone of an earlier
@@ -212,7 +212,7 @@ following table.
 | inr_bank | 105 of 105 (100.0%) | 111 of 112 (99.1%) |
 | inr_ingress | 90 of 90 (100.0%) | 148 of 148 (100.0%) |
 | inr_xbar | 7 of 7 (100.0%) | 6 of 6 (100.0%) |
-| inr_egress | 164 of 164 (100.0%) | 243 of 244 (99.6%) |
+| inr_egress | 164 of 164 (100.0%) | 245 of 246 (99.6%) |
 | inr_ctx | 34 of 34 (100.0%) | 38 of 38 (100.0%) |
 | inr_slot | 42 of 42 (100.0%) | 80 of 80 (100.0%) |
 | inr_track | 143 of 143 (100.0%) | 161 of 162 (99.4%) |
@@ -220,7 +220,7 @@ following table.
 | inr_fault | 29 of 29 (100.0%) | 34 of 34 (100.0%) |
 | inr_csr | 58 of 58 (100.0%) | 60 of 60 (100.0%) |
 | shared (inr_fifo, inr_skid, inr_ram_1r1w, inr_secded_*, inr_pkg) | 21 of 24 (87.5%) | 22 of 22 (100.0%) |
-| whole design | 786 of 793 (99.1%) | 991 of 994 (99.7%) |
+| whole design | 786 of 793 (99.1%) | 993 of 996 (99.7%) |
 
 `make synth` synthesized the full design of this tree at 512 slots with the
 flow's area script, on two threads beside the layouts of inr_xbar_slice and
@@ -387,7 +387,6 @@ listed now.
 | Layout of inr_bank | `make pnr` fails, because inr_bank at 64 slots is not laid out. Its macros are placed as an array by `syn/bank_macros.tcl` (each column's four rows stacked, on a 340 by 422 um die), and on this tree `make pnr UNIT=inr_bank` finished global routing with no overflow and, after repair, +0.03 ps of WC setup slack and +11.2 ps of WC hold slack, the worst setup path ending at an ALU output port (`o_alu_data`). With the macro placer's floorplan the same step had left -151.9 ps, 1,110 ps of it on the one wire from a macro's read data to its row multiplexer. Detailed routing does not fit the machine. On four threads under jemalloc it held 17.9 GB at a tenth of its first iteration and 21.3 GB near a third, and was stopped with 1.8 GB of memory left. On two threads, alone on the machine, it held 17.5 GB at a tenth and 20.1 GB near a third, and was stopped past 40% of its first iteration at 21.2 GB with 2.4 GB left and 8,872 violations open, so the memory does not come from the router's threads. No extracted figure exists, so the best figure is +0.03 ps of WC setup slack on global-routing parasitics |
 | Layout of the egress glue | The builds inr_egress_port and inr_egress, which assemble the egress from its laid-out parts, have not been run to completion, because the 64-slot bank's layout took the machine's memory and time. One trial ran on an earlier form of this tree: inr_egress_port (19,052 cells besides its four blocks) was synthesized and placed on two threads in 87 minutes with a peak of 1.6 GB, against the abstract of a routed inr_egress_ctx and abstracts of inr_egress_window and inr_egress_pack taken after pin placement, before their cells were placed. Its synthesis check failed with -255.6 ps of WC setup slack. The failing paths run from the port's inputs through its own logic into a block's input pin: the read-back responses through the response select into the window's response pins (-240.6 ps, 8 levels), the event match into the window's event valid pins (-133.4 ps), and the control valid to `o_ctrl_want` (-193.3 ps), which no longer exists on this tree. A path from `i_evt` straight to the window's pin, with no logic between, missed by 91.9 ps, so these early abstracts make a block's input pins slower than its routed layout does, and the figures show where the glue lies on a budgeted path rather than its final margin. Closing the rest needs the response select and event match moved into the blocks or registered, which would change the egress's cycle timing |
 | Output hold before placement | `make synth` pads the outputs of a unit for the hold margin of the port budgets but not those of the full design, because the resizer's hold repair had not finished its first pass after more than half an hour on its 2.2 million cells. The full design is judged on the hold of the paths that end at registers and macros (+69.6 ps at WC), and its unpadded output hold (+1.4 ps at WC) is printed beside it. Synthesis checks hold at WC alone, and the BC hold of inr_ingress_align and inr_egress_done_queue was still negative after padding (the BC hold of the units synthesized again on this tree was not read), which the layout pads again at clock tree synthesis |
-| Netlist checks of this tree | The netlist test and the X-start check ran on the reduced-size netlist of the previous release, not on a netlist of this tree, because the layouts and the full-design synthesis of this tree took the machine time. The top-level tests start every simulation from random flop and memory contents, but neither check has run on the gates of the registered boundaries added since |
 | Clock skew, route and load between units | The port budgets compose when the clocks of two neighbouring units arrive together, because each unit takes its port delays from the clock at one of its own registers. The skew between units is not budgeted. Neither are the route between two units, the transition at a unit's inputs and the load on its outputs. The two half-period budgets add up to the whole period and leave nothing for the wire between units, and every unit is laid out with a zero-slew edge at each input and no load on each output, so a unit's layout counts neither the driver's delay into that wire nor the receiver's slower first stage (for example `o_timeout` of inr_csr into inr_retx, or `o_final` of inr_bank into inr_egress). `make synth` times the register-to-register paths across units in the full design with the receiving pins as load, but before placement, with ideal clocks and no wire load. No run measures the skew or the route between units, and no layout of the assembled design exists |
 | Port delay reference | Port delays are taken from the clock pin of the unit's first flop by name, so that after clock tree synthesis ports see the registers' insertion delay. If that flop's clock arrives early or late compared with the others, port slack is off by the difference |
 | Egress area | inr_egress is 475,598 cells before buffering (503,120 after), 78,438 of them flops (`make synth UNIT=inr_egress`, run before the egress port was split into submodules), down from 573,700 and 86,386 when the egress still computed the narrowing flags. Its four ports hold 420,085 of the cells, most of their flops in the eight-beat windows and output queues, and it is still too large to lay out whole on these machines |
